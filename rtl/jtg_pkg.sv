@@ -205,7 +205,7 @@ package jtg_pkg;
 
   // transmit port events, registered the cycle after the defining cycle
   typedef struct packed {
-    logic      cell;
+    logic      cell_valid;
     cell_len_t length;
     logic      dropped;
     logic      credit_overflow;
@@ -213,7 +213,7 @@ package jtg_pkg;
 
   // receive port events, one per cell at its arrival port
   typedef struct packed {
-    logic   cell;
+    logic   cell_valid;
     logic   header_error;
     logic   framing_error;
     logic   crc_error;
