@@ -1,0 +1,28 @@
+`include "jtg_assert.svh"
+
+module jtg_reset_sync (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  logic first_q;
+  logic second_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q  <= 1'b0;
+      second_q <= 1'b0;
+    end else begin
+      first_q  <= 1'b1;
+      second_q <= first_q;
+    end
+  end
+
+  assign rst_no = second_q;
+
+  // release only after two sampled high cycles
+  `JTG_ASSERT(ReleaseAfterTwoCycles, $rose(rst_no) |-> $past(rst_ni) && $past(rst_ni, 2))
+  `JTG_ASSERT_KNOWN(ResetOutKnown, rst_no)
+
+endmodule
