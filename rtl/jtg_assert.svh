@@ -8,8 +8,10 @@
 
 `ifndef SYNTHESIS
 
+// Checks are also off at time zero, where a simulator that starts from a
+// random state can see a clock edge before the testbench drives the reset.
 `define JTG_ASSERT_CLK(name, prop, clk, rst_n) \
-  name: assert property (@(posedge (clk)) disable iff ((rst_n) !== 1'b1) (prop)) \
+  name: assert property (@(posedge (clk)) disable iff (((rst_n) !== 1'b1) || ($time == 0)) (prop)) \
   else $error("assertion %s failed", `"name`");
 
 `define JTG_ASSERT(name, prop) \

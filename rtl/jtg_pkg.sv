@@ -245,7 +245,7 @@ package jtg_pkg;
     PcMisdelivered = 4'd12,
     PcCreditOverflow = 4'd13,
     PcTxDropped    = 4'd14,
-    PcRxBytes      = 4'd15
+    PcRxCells      = 4'd15
   } port_counter_e;
 
   // indirect tables
