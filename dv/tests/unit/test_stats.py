@@ -1,0 +1,489 @@
+"""Statistics bank (jtg_stats) against a Python model of the counters and the snapshot."""
+
+import copy
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge
+
+TOPLEVEL = "jtg_stats"
+SOURCES = [
+    "rtl/jtg_pkg.sv",
+    "rtl/stats/jtg_stats_pkg.sv",
+    "rtl/jtg_ram_1r1w.sv",
+    "rtl/stats/jtg_stats_flow.sv",
+    "rtl/stats/jtg_stats_hist.sv",
+    "rtl/stats/jtg_stats_ports.sv",
+    "rtl/stats/jtg_stats.sv",
+]
+INCLUDES = ["rtl"]
+PARAMETER_SETS = [
+    dict(PORT=1, NUM_PORTS=2, FLOWS_PER_PORT=64),
+    dict(PORT=3, NUM_PORTS=4, FLOWS_PER_PORT=512),
+]
+TIMEOUT_S = 900
+
+CLOCK_PS = 2604
+INIT_CYCLES = 1024
+SWEEP_LIMIT = 4096
+TABLE_LIMIT = 256
+
+MASK32 = (1 << 32) - 1
+MASK40 = (1 << 40) - 1
+MASK48 = (1 << 48) - 1
+MASK64 = (1 << 64) - 1
+
+# packed layouts, most significant field first
+UPDATE_FIELDS = (("flow", 16), ("cls", 3), ("lost", 32), ("length", 9), ("latency", 40),
+                 ("latency_valid", 1), ("bit_errors", 9), ("misdelivered", 1), ("arrival", 48))
+TX_FIELDS = (("cell", 1), ("length", 9), ("dropped", 1), ("credit_overflow", 1))
+RX_FIELDS = (("cell", 1), ("header", 1), ("framing", 1), ("crc", 1), ("stale", 1),
+             ("misdelivered", 1), ("arrival", 48))
+BANK_FIELDS = (("overrun", 1), ("late_merge", 1))
+TIME_FIELDS = (("epoch", 8), ("now", 64), ("cycle", 48))
+EVENT_FIELDS = (("start", 1), ("stop", 1), ("apply", 1), ("snapshot", 1))
+REQUEST_FIELDS = (("valid", 1), ("table", 4), ("write", 1), ("index", 16), ("data", 512))
+
+IN_ORDER, REORDERED, DUPLICATE, BEYOND, NO_CLASS = 0, 1, 2, 3, 7
+TABLE_LIVE, TABLE_SNAP, TABLE_HIST_SNAP, TABLE_PORT_LIVE, TABLE_HIST_LIVE, TABLE_PORT_SNAP = 4, 5, 7, 8, 9, 10
+
+# port counter ids
+TX_CELLS, TX_BYTES, RX_IN_ORDER = 0, 1, 2
+HEADER_ERROR, FRAMING_ERROR, CRC_ERROR, STALE_EPOCH = 6, 7, 8, 9
+OVERRUN, LATE_MERGE, MISDELIVERED, CREDIT_OVERFLOW, TX_DROPPED, RX_CELLS = 10, 11, 12, 13, 14, 15
+
+FLOW_INIT = (0, 0, 0, 0, 0, 0, 0, 0, MASK40, 0, 0)
+FLOW_NAMES = ("cells", "bytes", "lost", "duplicated", "reordered", "beyond", "misdelivered",
+              "bit_errors", "latency_min", "latency_max", "latency_sum")
+
+
+def pack(fields, values):
+    word = 0
+    for name, width in fields:
+        word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
+    return word
+
+
+def saturate32(value):
+    return min(value, MASK32)
+
+
+def flow_from_words(words):
+    return (words[0] | (words[1] & 0xFFFF) << 32, words[2] | (words[3] & 0xFFFF) << 32,
+            words[4], words[5], words[6], words[7], words[8], words[9],
+            words[10] | (words[11] & 0xFF) << 32, words[12] | (words[13] & 0xFF) << 32,
+            words[14] | words[15] << 32)
+
+
+class Counters:
+    """One copy of every counter of the bank."""
+
+    def __init__(self, flows):
+        self.flows = [FLOW_INIT] * flows
+        self.hist = [0] * 64
+        self.ports = [0] * 16
+
+    def update(self, update, hist_bin):
+        cells, size, lost, dup, reord, beyond, misdel, errors, low, high, total = \
+            self.flows[update["local"]]
+        cls = update["cls"]
+        cells = (cells + 1) & MASK48
+        size = (size + update["length"]) & MASK48
+        lost = saturate32(lost + update["lost"])
+        dup = saturate32(dup + (cls == DUPLICATE))
+        reord = saturate32(reord + (cls == REORDERED))
+        beyond = saturate32(beyond + (cls == BEYOND))
+        misdel = saturate32(misdel + update["misdelivered"])
+        errors = saturate32(errors + update["bit_errors"])
+        if update["latency_valid"]:
+            latency = update["latency"]
+            low = min(low, latency)
+            high = max(high, latency)
+            total = (total + latency) & MASK64
+            self.hist[hist_bin] = saturate32(self.hist[hist_bin] + 1)
+        self.flows[update["local"]] = (cells, size, lost, dup, reord, beyond, misdel, errors,
+                                       low, high, total)
+        if cls in (IN_ORDER, REORDERED, DUPLICATE, BEYOND):
+            self.count(RX_IN_ORDER + cls)
+
+    def count(self, counter, amount=1):
+        self.ports[counter] = (self.ports[counter] + amount) & MASK64
+
+    def transmit(self, event):
+        if event["cell"]:
+            self.count(TX_CELLS)
+            self.count(TX_BYTES, event["length"])
+        if event["dropped"]:
+            self.count(TX_DROPPED)
+        if event["credit_overflow"]:
+            self.count(CREDIT_OVERFLOW)
+
+    def receive(self, event):
+        for name, counter in (("cell", RX_CELLS), ("header", HEADER_ERROR), ("framing", FRAMING_ERROR),
+                              ("crc", CRC_ERROR), ("stale", STALE_EPOCH),
+                              ("misdelivered", MISDELIVERED)):
+            if event[name]:
+                self.count(counter)
+
+    def bank(self, event):
+        if event["overrun"]:
+            self.count(OVERRUN)
+        if event["late_merge"]:
+            self.count(LATE_MERGE)
+
+
+class Bench:
+    """Drives one cycle at a time and keeps the live and snapshot models in step."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.port = int(dut.PORT.value)
+        self.flows = int(dut.FLOWS_PER_PORT.value)
+        self.cycle = 0
+        self.hist_base = 0
+        self.hist_shift = 0
+        self.live = Counters(self.flows)
+        self.snap = Counters(self.flows)
+        self.boundary = None
+        self.busy = False
+        self.busy_lengths = []
+        self.refusals_expected = 0
+        self.refusals_seen = 0
+        self.traffic = None
+        self.forced = {}
+        self.last_arrival = 0
+        self.last_rx_arrival = 0
+        self.recent_flows = [0]
+        self.history = {}
+        self.request = None
+        self.response = None
+        self.snapshot_request = False
+        self.clear_request = False
+        self.clear_busy = False
+
+    async def reset(self, hist_base=0, hist_shift=0):
+        dut = self.dut
+        self.hist_base = hist_base
+        self.hist_shift = hist_shift
+        dut.rst_ni.value = 0
+        dut.time_i.value = 0
+        dut.events_i.value = 0
+        dut.update_valid_i.value = 0
+        dut.update_i.value = 0
+        dut.bank_event_i.value = 0
+        dut.tx_event_i.value = 0
+        dut.rx_event_i.value = 0
+        dut.hist_base_i.value = hist_base
+        dut.hist_shift_i.value = hist_shift
+        dut.clear_i.value = 0
+        dut.table_req_i.value = 0
+        # no rising edge before the inputs above are in place
+        Clock(dut.clk_i, CLOCK_PS, unit="ps").start(start_high=False)
+        await ClockCycles(dut.clk_i, 3)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        self.cycle = 0
+
+    def hist_bin(self, latency):
+        if latency < self.hist_base:
+            return 0
+        return min(63, (latency - self.hist_base) >> self.hist_shift)
+
+    # stimulus of one cycle
+    def random_latency(self):
+        width = 1 << self.hist_shift
+        pick = random.random()
+        if pick < 0.05:
+            return random.choice((0, MASK40, MASK40 - 1))
+        if pick < 0.15:
+            return max(0, self.hist_base - random.randint(1, 3))
+        edge = self.hist_base + random.randint(0, 66) * width + random.choice((-1, 0, 1))
+        return min(max(edge, 0), MASK40)
+
+    def random_update(self):
+        mode = self.traffic.get("flows", "mixed")
+        if mode == "single":
+            local = 0
+        elif mode == "mixed" and random.random() < 0.35:
+            local = random.choice(self.recent_flows)
+        else:
+            local = random.randrange(self.flows)
+        self.recent_flows = ([local] + self.recent_flows)[:4]
+        arrival = max(self.last_arrival, self.cycle - random.randint(4, 150))
+        lost = 0
+        if random.random() < 0.1:
+            lost = random.choice((random.randint(1, 40), (1 << 31) + random.getrandbits(30), MASK32))
+        return dict(local=local, cls=random.choice((IN_ORDER, IN_ORDER, REORDERED, DUPLICATE, BEYOND, NO_CLASS)),
+                    lost=lost, length=random.randrange(64, 257, 4), latency=self.random_latency(),
+                    latency_valid=int(random.random() < 0.85), bit_errors=random.choice((0, 0, 1, 511)),
+                    misdelivered=int(random.random() < 0.1), arrival=arrival)
+
+    def stimulus(self):
+        update = tx = rx = bank = None
+        if self.traffic:
+            if random.random() < self.traffic.get("duty", 0.5):
+                update = self.random_update()
+            if random.random() < self.traffic.get("events", 0.3):
+                tx = dict(cell=int(random.random() < 0.8), length=random.randrange(64, 257, 4),
+                          dropped=int(random.random() < 0.2), credit_overflow=int(random.random() < 0.1))
+                rx = dict(cell=int(random.random() < 0.8), header=int(random.random() < 0.1),
+                          framing=int(random.random() < 0.1), crc=int(random.random() < 0.1),
+                          stale=int(random.random() < 0.1), misdelivered=int(random.random() < 0.1),
+                          arrival=max(self.last_rx_arrival, self.cycle - random.randint(1, 40)))
+                bank = dict(overrun=int(random.random() < 0.2), late_merge=int(random.random() < 0.2))
+        if self.cycle in self.forced:
+            update = self.forced.pop(self.cycle)
+        return update, tx, rx, bank
+
+    async def step(self):
+        dut = self.dut
+        cycle = self.cycle
+        update, tx, rx, bank = self.stimulus()
+
+        # the snapshot copy of the models is taken before the events of cycle p
+        snapshot = self.snapshot_request
+        self.snapshot_request = False
+        if snapshot:
+            if self.busy:
+                self.refusals_expected += 1
+            else:
+                self.busy = True
+                self.boundary = cycle
+                self.snap = copy.deepcopy(self.live)
+
+        def inside(event_cycle, strict=True):
+            if self.boundary is None:
+                return False
+            return event_cycle < self.boundary if strict else event_cycle <= self.boundary
+
+        if update is not None:
+            assert update["arrival"] < cycle and update["arrival"] >= self.last_arrival
+            self.last_arrival = update["arrival"]
+            hist_bin = self.hist_bin(update["latency"])
+            self.live.update(update, hist_bin)
+            if inside(update["arrival"]):
+                self.snap.update(update, hist_bin)
+            self.history.setdefault(update["local"], []).append(self.live.flows[update["local"]])
+            dut.update_valid_i.value = 1
+            dut.update_i.value = pack(UPDATE_FIELDS, dict(update, flow=self.port * self.flows + update["local"]))
+        else:
+            dut.update_valid_i.value = 0
+        if tx is not None:
+            self.live.transmit(tx)
+            if inside(cycle, strict=False):
+                self.snap.transmit(tx)
+        dut.tx_event_i.value = pack(TX_FIELDS, tx or {})
+        if rx is not None:
+            self.last_rx_arrival = rx["arrival"]
+            self.live.receive(rx)
+            if inside(rx["arrival"]):
+                self.snap.receive(rx)
+        dut.rx_event_i.value = pack(RX_FIELDS, rx or {})
+        if bank is not None:
+            self.live.bank(bank)
+            if inside(cycle):
+                self.snap.bank(bank)
+        dut.bank_event_i.value = pack(BANK_FIELDS, bank or {})
+
+        dut.clear_i.value = int(self.clear_request)
+        if self.clear_request:
+            self.clear_request = False
+            self.live = Counters(self.flows)
+            self.history = {}
+        dut.events_i.value = pack(EVENT_FIELDS, dict(snapshot=int(snapshot)))
+        dut.time_i.value = pack(TIME_FIELDS, dict(cycle=cycle, now=cycle * 170666))
+        if self.request is not None:
+            table, index, write = self.request
+            dut.table_req_i.value = pack(REQUEST_FIELDS, dict(valid=1, table=table, index=index, write=write))
+            self.request = None
+        else:
+            dut.table_req_i.value = 0
+
+        await FallingEdge(dut.clk_i)
+        self.cycle += 1
+
+        # outputs of the new cycle
+        if int(dut.snap_done_o.value):
+            assert self.busy, f"done without a snapshot in cycle {self.cycle}"
+            self.busy = False
+            self.busy_lengths.append(self.cycle - self.boundary)
+            assert self.cycle - self.boundary <= SWEEP_LIMIT, self.cycle - self.boundary
+            self.boundary = None
+        if int(dut.snap_refused_o.value):
+            self.refusals_seen += 1
+        self.clear_busy = bool(int(dut.clear_busy_o.value))
+        response = dut.table_rsp_o.value.to_unsigned()
+        if response >> 513:
+            self.response = response
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def table(self, table, index, write=False):
+        self.request = (table, index, int(write))
+        self.response = None
+        start = self.cycle
+        while self.response is None:
+            await self.step()
+            assert self.cycle - start <= TABLE_LIMIT, f"table {table} index {index} took too long"
+        error = (self.response >> 512) & 1
+        data = self.response & ((1 << 512) - 1)
+        return error, [(data >> (32 * word)) & MASK32 for word in range(16)]
+
+    async def read_flow(self, table, local):
+        error, words = await self.table(table, local)
+        assert not error
+        return flow_from_words(words)
+
+    async def read_tables(self, snapshot):
+        """Every flow, bin and port counter of one side of the bank."""
+        flow_table, hist_table, port_table = ((TABLE_SNAP, TABLE_HIST_SNAP, TABLE_PORT_SNAP) if snapshot
+                                              else (TABLE_LIVE, TABLE_HIST_LIVE, TABLE_PORT_LIVE))
+        flows = [await self.read_flow(flow_table, local) for local in range(self.flows)]
+        hist = []
+        for index in range(64):
+            error, words = await self.table(hist_table, index)
+            assert not error
+            hist.append(words[0])
+        ports = []
+        for index in range(16):
+            error, words = await self.table(port_table, index)
+            assert not error
+            ports.append(words[0] | words[1] << 32)
+        return flows, hist, ports
+
+    def compare(self, expected, actual, what):
+        flows, hist, ports = actual
+        for local in range(self.flows):
+            if flows[local] != expected.flows[local]:
+                fields = {name: (got, want) for name, got, want in
+                          zip(FLOW_NAMES, flows[local], expected.flows[local]) if got != want}
+                raise AssertionError(f"{what} flow {local}: {fields}")
+        for index in range(64):
+            assert hist[index] == expected.hist[index], f"{what} bin {index}: {hist[index]} {expected.hist[index]}"
+        for index in range(16):
+            assert ports[index] == expected.ports[index], \
+                f"{what} port counter {index}: {ports[index]} {expected.ports[index]}"
+
+    async def drain(self):
+        self.traffic = None
+        await self.run(16)
+
+    async def snapshot(self):
+        self.snapshot_request = True
+        await self.step()
+
+    async def wait_snapshot(self):
+        while self.busy:
+            await self.step()
+
+
+async def start(dut, hist_base=1000, hist_shift=4):
+    bench = Bench(dut)
+    await bench.reset(hist_base, hist_shift)
+    await bench.run(INIT_CYCLES)
+    return bench
+
+
+@cocotb.test()
+async def test_init(dut):
+    """Every table reads its initial value after the sweep, and a write is refused."""
+    bench = await start(dut)
+    bench.compare(Counters(bench.flows), await bench.read_tables(False), "live")
+    bench.compare(Counters(bench.flows), await bench.read_tables(True), "snapshot")
+    error, _ = await bench.table(TABLE_LIVE, 0, write=True)
+    assert error
+
+
+@cocotb.test()
+async def test_live(dut):
+    """Random updates with back-to-back flows, live reads during and after the traffic."""
+    bench = await start(dut, hist_base=5000, hist_shift=3)
+    bench.traffic = dict(duty=0.8, events=0.4)
+    for _ in range(40):
+        await bench.run(random.randint(20, 80))
+        local = random.choice(bench.recent_flows)
+        got = await bench.read_flow(TABLE_LIVE, local)
+        # a read falls between two updates of the flow, never inside one
+        assert got in [FLOW_INIT] + bench.history.get(local, []), f"flow {local} read {got}"
+    await bench.drain()
+    bench.compare(bench.live, await bench.read_tables(False), "live")
+
+
+@cocotb.test()
+async def test_snapshot(dut):
+    """Snapshots at random points, one inside a run of updates of one flow, one refused."""
+    bench = await start(dut, hist_base=200, hist_shift=0)
+    bench.traffic = dict(duty=0.7, events=0.5)
+    for round_index in range(4):
+        await bench.run(random.randint(200, 900))
+        if round_index == 1:
+            # back-to-back updates of one flow whose arrivals cross the boundary
+            p = bench.cycle + 3
+            local = random.randrange(bench.flows)
+            arrival = max(bench.last_arrival, p - 8)
+            for offset, arrival_offset in enumerate((0, 1, 2, 7, 8, 9, 10)):
+                update = bench.random_update()
+                update.update(local=local, arrival=arrival + arrival_offset, latency_valid=1)
+                bench.forced[p - 3 + offset] = update
+            await bench.run(3)
+        await bench.snapshot()
+        if round_index == 2:
+            # the copy takes at least a sub-bank's rows, so this one is refused
+            await bench.run(random.randint(1, 12))
+            await bench.snapshot()
+        await bench.wait_snapshot()
+        bench.compare(bench.snap, await bench.read_tables(True), f"snapshot {round_index}")
+    assert bench.refusals_seen == bench.refusals_expected == 1
+    dut._log.info("copy lengths %s", bench.busy_lengths)
+
+
+@cocotb.test()
+async def test_full_load(dut):
+    """Sweep length at one update in 16 cycles idle, spread and on a single flow."""
+    bench = await start(dut, hist_base=0, hist_shift=8)
+    for flows in ("spread", "single"):
+        bench.traffic = dict(duty=15 / 16, events=0.5, flows=flows)
+        await bench.run(600)
+        await bench.snapshot()
+        await bench.wait_snapshot()
+        dut._log.info("%s flows: copy took %d cycles", flows, bench.busy_lengths[-1])
+        assert bench.busy_lengths[-1] <= SWEEP_LIMIT
+        bench.compare(bench.snap, await bench.read_tables(True), f"snapshot with {flows} flows")
+    await bench.drain()
+    bench.compare(bench.live, await bench.read_tables(False), "live")
+
+
+@cocotb.test()
+async def test_quiet_snapshot(dut):
+    """Without traffic the copy ends after the settling bound."""
+    bench = await start(dut, hist_base=1 << 20, hist_shift=45)
+    bench.traffic = dict(duty=0.5, events=0.5)
+    await bench.run(500)
+    await bench.drain()
+    await bench.snapshot()
+    await bench.wait_snapshot()
+    bench.compare(bench.snap, await bench.read_tables(True), "quiet snapshot")
+
+
+@cocotb.test()
+async def test_clear(dut):
+    """A clear wipes every live counter and leaves the snapshot."""
+    bench = await start(dut, hist_base=3000, hist_shift=5)
+    bench.traffic = dict(duty=0.6, events=0.5)
+    await bench.run(800)
+    await bench.snapshot()
+    await bench.wait_snapshot()
+    await bench.drain()
+    bench.clear_request = True
+    await bench.step()
+    while bench.clear_busy:
+        await bench.step()
+    bench.compare(Counters(bench.flows), await bench.read_tables(False), "cleared")
+    bench.compare(bench.snap, await bench.read_tables(True), "snapshot after clear")
+    bench.traffic = dict(duty=0.6, events=0.5)
+    await bench.run(600)
+    await bench.drain()
+    bench.compare(bench.live, await bench.read_tables(False), "live after clear")
