@@ -75,7 +75,7 @@ package jtg_pkg;
   localparam int unsigned CellCountBits = 48;
   localparam int unsigned ByteCountBits = 48;
   localparam int unsigned EventCountBits = 32;
-  localparam int unsigned BitErrorBits = 9;
+  localparam int unsigned BitErrorBits = 11;
   localparam int unsigned MaxWindow = 128;
   localparam int unsigned StepHistory = 3;
   localparam int unsigned StagePerPort = 8;
