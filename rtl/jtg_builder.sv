@@ -1,0 +1,497 @@
+`include "jtg_assert.svh"
+
+module jtg_builder
+  import jtg_pkg::*;
+  import jtg_cell_pkg::*;
+  import jtg_builder_pkg::*;
+#(
+    parameter int unsigned PORT = 0
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  time_word_t                  time_i,
+    input  time_word_t                  time_ahead_i,
+    input  time_t                       tx_corr_i,
+    input  cycle_t                      run_cycle_i,
+    input  logic                        running_i,
+    input  logic                        desc_valid_i,
+    input  cell_desc_t                  desc_i,
+    output logic                        desc_ready_o,
+    output logic         [BeatBits-1:0] tx_tdata_o,
+    output logic         [KeepBits-1:0] tx_tkeep_o,
+    output logic                        tx_tlast_o,
+    output logic                        tx_tvalid_o,
+    input  logic                        tx_tready_i,
+    output logic                        accept_valid_o,
+    output accept_info_t                accept_o,
+    output cycle_t                      planned_free_o,
+    output logic                        idle_o,
+    output tx_event_t                   tx_event_o
+);
+
+  localparam int unsigned BeatShift = $clog2(BeatBytes);
+  localparam int unsigned StampLsb = HdrEpochByte * 8;
+  localparam int unsigned StampBits = EpochBits + TimeBits;
+  localparam int unsigned LenFieldBits = 16;
+  localparam int unsigned PlanBits = BeatCountBits + 1;
+  localparam int unsigned TimeHalf = TimeBits / 2;
+  localparam int unsigned CycleHalf = CycleBits / 2;
+  localparam int unsigned DueLimitLead = 3;
+  localparam beat_t HeaderFieldMask = header_field_mask();
+
+  typedef logic [BeatCountBits-1:0] beat_index_t;
+  typedef logic [StampBits-1:0] stamp_t;
+  typedef logic [PlanBits-1:0] plan_offset_t;
+  typedef logic [TimeHalf-1:0] time_half_t;
+  typedef logic [CycleHalf-1:0] cycle_half_t;
+
+  // a wide sum kept as its low half, the carry out of it and both upper halves
+  typedef struct packed {
+    logic        carry;
+    cycle_half_t high_plain;
+    cycle_half_t high_carry;
+    cycle_half_t low;
+  } cycle_split_t;
+
+  typedef struct packed {
+    logic       carry;
+    time_half_t high_plain;
+    time_half_t high_carry;
+    time_half_t low;
+  } time_split_t;
+
+  function automatic cycle_t cycle_join(cycle_split_t value);
+    return {value.carry ? value.high_carry : value.high_plain, value.low};
+  endfunction
+
+  typedef struct packed {
+    logic [15:0] flow;
+    tag_t              tag;
+    channel_t          channel;
+    cell_len_t         length;
+    seq_t              seq;
+    cycle_t            due;
+    header_check_t     check;
+    prbs_state_t       seed;
+    beat_index_t       beats;
+    trailer_slot_t     slot;
+  } staged_t;
+
+  function automatic beat_t header_field_mask();
+    beat_t mask;
+    mask = '0;
+    mask[HdrTagByte*8+:TagBits] = '1;
+    mask[HdrLenByte*8+:LenBits] = '1;
+    mask[HdrSeqByte*8+:SeqBits] = '1;
+    mask[HdrChannelByte*8+:ChannelBits] = '1;
+    mask[HdrCheckByte*8+:HeaderCheckBits] = '1;
+    mask[StampLsb+:StampBits] = '1;
+    return mask;
+  endfunction
+
+  // checked header bytes 0 to 20
+  function automatic logic [HeaderCheckInBits-1:0] header_bytes(tag_t tag, cell_len_t length,
+                                                                seq_t seq, channel_t channel);
+    logic [HeaderCheckInBits-1:0] bytes;
+    bytes = '0;
+    bytes[HdrTagByte*8+:TagBits] = tag;
+    bytes[HdrLenByte*8+:LenFieldBits] = LenFieldBits'(length);
+    bytes[HdrSeqByte*8+:SeqBits] = seq;
+    bytes[HdrChannelByte*8+:ChannelBits] = channel;
+    return bytes;
+  endfunction
+
+  logic                                               load;
+  logic                                               launch;
+  logic                                               accept;
+  logic                                               step;
+  logic                                               due_reached_new;
+  logic                                               due_reached_staged;
+  time_split_t                                        stamp_time_q;
+  epoch_t                                             stamp_epoch_q;
+  stamp_t                                             stamp;
+  beat_t                                              presented;
+  cycle_split_t                                       due_limit_q;
+
+  // staged slot
+  logic                                               staged_valid_d;
+  logic                                               staged_valid_q;
+  staged_t                                            staged_d;
+  staged_t                                            staged_q;
+  logic                                               staged_due_ok_d;
+  logic                                               staged_due_ok_q;
+  logic          [HeaderCheckInBits-1:0]              new_header;
+  header_check_t                                      new_check;
+
+  // sending cell
+  logic                                               tx_valid_d;
+  logic                                               tx_valid_q;
+  logic                                               first_d;
+  logic                                               first_q;
+  logic                                               last_d;
+  logic                                               last_q;
+  beat_index_t                                        beat_d;
+  beat_index_t                                        beat_q;
+  beat_index_t                                        beats_d;
+  beat_index_t                                        beats_q;
+  trailer_slot_t                                      slot_d;
+  trailer_slot_t                                      slot_q;
+  logic          [                 15:0]              flow_d;
+  logic          [                 15:0]              flow_q;
+  cycle_t                                             due_d;
+  cycle_t                                             due_q;
+  cell_len_t                                          length_d;
+  cell_len_t                                          length_q;
+  beat_t                                              data_d;
+  beat_t                                              data_q;
+  logic          [         KeepBits-1:0]              keep_d;
+  logic          [         KeepBits-1:0]              keep_q;
+  crc32_t                                             crc_d;
+  crc32_t                                             crc_q;
+  prbs_state_t                                        state_d;
+  prbs_state_t                                        state_q;
+  crc32_t                                             tail_d;
+  crc32_t                                             tail_q;
+
+  // next beat and trailer
+  beat_t                                              payload_next;
+  prbs_state_t                                        state_next;
+  crc32_t                                             crc_next;
+  crc32_t                                             first_tail;
+  crc32_t        [     TrailerSlots-1:0]              tail_options;
+  crc32_t                                             header_tail;
+  crc32_t        [     TrailerSlots-1:0]              shift_options;
+  crc32_t                                             trailer;
+  beat_t                                              last_beat;
+  logic          [         KeepBits-1:0]              last_keep;
+
+  // scheduler and statistics reports
+  cycle_t                                             slip_now;
+  cycle_split_t                                       slip_q;
+  cycle_split_t                                       planned_free_q;
+  logic                                               accept_valid_q;
+  logic          [                 15:0]              accept_flow_q;
+  tx_event_t                                          tx_event_q;
+  logic          [                  1:0]              plan_launch;
+  plan_offset_t  [                  1:0]              plan_offset;
+  logic          [                  1:0][CycleHalf:0] plan_low;
+
+  assign accept = tx_valid_q && tx_tready_i;
+  assign step   = accept && !last_q;
+  assign load   = desc_valid_i && desc_ready_o;
+  assign launch = staged_valid_q && staged_due_ok_q && (!tx_valid_q || (last_q && tx_tready_i));
+
+  // stamp of the current cycle
+  // The sum of the next time and the correction is registered in halves, with
+  // the upper half for both carries, and the carry picks one after the flops.
+  // The stamp bytes are the only output bits with logic after a register.
+  always_ff @(posedge clk_i) begin
+    {stamp_time_q.carry, stamp_time_q.low} <= {1'b0, time_ahead_i.now[TimeHalf-1:0]}
+        + {1'b0, tx_corr_i[TimeHalf-1:0]};
+    stamp_time_q.high_plain <= time_ahead_i.now[TimeBits-1:TimeHalf]
+        + tx_corr_i[TimeBits-1:TimeHalf];
+    stamp_time_q.high_carry <= time_ahead_i.now[TimeBits-1:TimeHalf]
+        + tx_corr_i[TimeBits-1:TimeHalf] + 1'b1;
+    stamp_epoch_q <= time_ahead_i.epoch;
+  end
+
+  assign stamp = {
+    stamp_time_q.carry ? stamp_time_q.high_carry : stamp_time_q.high_plain,
+    stamp_time_q.low,
+    stamp_epoch_q
+  };
+
+  always_comb begin
+    presented = data_q;
+    if (first_q) begin
+      presented[StampLsb+:StampBits] = stamp;
+    end
+  end
+
+  // due check one cycle ahead
+  // A staged cell may start in the next cycle when its due cycle is at most
+  // the run cycle after that, that is the current run cycle plus 2. The limit
+  // is registered from the run cycle before, which counts up by one, and the
+  // compare is split in halves because synthesis builds 48-bit compares as
+  // ripple chains. After the run stops the run cycle may hold, so a chosen
+  // cell then starts as soon as the port is free.
+  function automatic logic due_within(cycle_t due, cycle_split_t limit);
+    cycle_half_t limit_high;
+    limit_high = limit.carry ? limit.high_carry : limit.high_plain;
+    return (due[CycleBits-1:CycleHalf] < limit_high)
+        || ((due[CycleBits-1:CycleHalf] == limit_high) && (due[CycleHalf-1:0] <= limit.low));
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    {due_limit_q.carry, due_limit_q.low} <= {1'b0, run_cycle_i[CycleHalf-1:0]}
+        + (CycleHalf + 1)'(DueLimitLead);
+    due_limit_q.high_plain <= run_cycle_i[CycleBits-1:CycleHalf];
+    due_limit_q.high_carry <= run_cycle_i[CycleBits-1:CycleHalf] + 1'b1;
+  end
+
+  assign due_reached_new = due_within(desc_i.due, due_limit_q) || !running_i;
+  assign due_reached_staged = due_within(staged_q.due, due_limit_q) || !running_i;
+
+  assign new_header = header_bytes(desc_i.tag, desc_i.length, desc_i.seq, desc_i.channel);
+
+  always_comb begin
+    for (int unsigned j = 0; j < HeaderCheckBits; j++) begin
+      new_check[j] = HeaderCheckBase[j] ^ (^(new_header & HeaderCheckRows[j]));
+    end
+  end
+
+  // staged slot
+  always_comb begin
+    staged_valid_d = staged_valid_q;
+    staged_d = staged_q;
+    staged_due_ok_d = staged_due_ok_q || due_reached_staged;
+    if (load) begin
+      staged_valid_d = 1'b1;
+      staged_d.flow = desc_i.flow;
+      staged_d.tag = desc_i.tag;
+      staged_d.channel = desc_i.channel;
+      staged_d.length = desc_i.length;
+      staged_d.seq = desc_i.seq;
+      staged_d.due = desc_i.due;
+      staged_d.check = new_check;
+      staged_d.seed = prbs_seed(desc_i.tag, desc_i.seq);
+      staged_d.beats = beat_index_t'((desc_i.length + cell_len_t'(BeatBytes - 1)) >> BeatShift);
+      staged_d.slot = trailer_slot_t'((desc_i.length - cell_len_t'(TrailerBytes)) >> 2);
+      staged_due_ok_d = due_reached_new;
+    end else if (launch) begin
+      staged_valid_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staged_valid_q  <= 1'b0;
+      staged_due_ok_q <= 1'b0;
+    end else begin
+      staged_valid_q  <= staged_valid_d;
+      staged_due_ok_q <= staged_due_ok_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      staged_q <= staged_d;
+    end
+  end
+
+  // payload generator
+  always_comb begin
+    for (int unsigned j = 0; j < BeatBits; j++) begin
+      payload_next[j] = ^(state_q & PrbsBeatRows[j]);
+    end
+    for (int unsigned j = 0; j < PrbsBits; j++) begin
+      state_next[j] = ^(state_q & PrbsAdvanceRows[j]);
+    end
+  end
+
+  // running CRC over the presented beat
+  always_comb begin
+    for (int unsigned j = 0; j < CrcBits; j++) begin
+      crc_next[j] = ^({crc_q, presented} & CrcBeatRows[j]);
+      first_tail[j] = ^(staged_q.seed & FirstPayloadRows[j]);
+      header_tail[j] = HeaderTailInit[j] ^ (^(presented & HeaderFieldMask & HeaderTailRows[j]));
+    end
+    for (int unsigned s = 0; s < TrailerSlots; s++) begin
+      for (int unsigned j = 0; j < CrcBits; j++) begin
+        tail_options[s][j]  = ^(state_q & PayloadTailSet[s][j]);
+        shift_options[s][j] = ^(crc_q & BeatTrailerShiftSet[s][j]);
+      end
+    end
+  end
+
+  // trailer of the beat after the presented one
+  // A two-beat cell takes its trailer from the first beat as presented, so
+  // the stamp accepted in this cycle is folded in here. Longer cells fold it
+  // through crc_q, which the first-beat accept loads.
+  assign trailer = crc32_final(first_q ? (header_tail ^ tail_q) : (shift_options[slot_q] ^ tail_q));
+
+  always_comb begin
+    last_keep = low_bytes({slot_q, 2'b00} + 6'(TrailerBytes));
+    last_beat = payload_next & keep_to_mask(low_bytes(6'({slot_q, 2'b00})));
+    last_beat |= beat_t'(trailer) << ({slot_q, 5'b00000});
+  end
+
+  // sending cell
+  always_comb begin
+    tx_valid_d = tx_valid_q;
+    first_d = first_q;
+    last_d = last_q;
+    beat_d = beat_q;
+    beats_d = beats_q;
+    slot_d = slot_q;
+    flow_d = flow_q;
+    due_d = due_q;
+    length_d = length_q;
+    data_d = data_q;
+    keep_d = keep_q;
+    crc_d = crc_q;
+    state_d = state_q;
+    tail_d = tail_q;
+    if (launch) begin
+      tx_valid_d = 1'b1;
+      first_d = 1'b1;
+      last_d = 1'b0;
+      beat_d = '0;
+      beats_d = staged_q.beats;
+      slot_d = staged_q.slot;
+      flow_d = staged_q.flow;
+      due_d = staged_q.due;
+      length_d = staged_q.length;
+      data_d = '0;
+      data_d[HeaderCheckInBits-1:0] =
+          header_bytes(staged_q.tag, staged_q.length, staged_q.seq, staged_q.channel);
+      data_d[HdrCheckByte*8+:HeaderCheckBits] = staged_q.check;
+      keep_d = '1;
+      crc_d = Crc32Init;
+      state_d = staged_q.seed;
+      tail_d = first_tail;
+    end else if (step) begin
+      first_d = 1'b0;
+      beat_d  = beat_q + 1'b1;
+      last_d  = (beat_q + beat_index_t'(2) == beats_q);
+      data_d  = last_d ? last_beat : payload_next;
+      keep_d  = last_d ? last_keep : '1;
+      crc_d   = crc_next;
+      state_d = state_next;
+      tail_d  = tail_options[slot_q];
+    end else if (accept) begin
+      tx_valid_d = 1'b0;
+      first_d = 1'b0;
+      last_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tx_valid_q <= 1'b0;
+      first_q <= 1'b0;
+      last_q <= 1'b0;
+      beat_q <= '0;
+      beats_q <= '0;
+      slot_q <= '0;
+    end else begin
+      tx_valid_q <= tx_valid_d;
+      first_q <= first_d;
+      last_q <= last_d;
+      beat_q <= beat_d;
+      beats_q <= beats_d;
+      slot_q <= slot_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    flow_q <= flow_d;
+    due_q <= due_d;
+    length_q <= length_d;
+    data_q <= data_d;
+    keep_q <= keep_d;
+    crc_q <= crc_d;
+    state_q <= state_d;
+    tail_q <= tail_d;
+  end
+
+  // accept report and planning
+  // The port is free for a new first beat once the beats still to be sent
+  // in the next cycle have gone, which assumes the run cycle counts up by
+  // one per cycle. A staged cell that has not started is counted as if it
+  // started when the port frees. Both outcomes of tready are summed and
+  // tready picks one at the register, because it arrives late from the link.
+  always_comb begin
+    for (int unsigned ready = 0; ready < 2; ready++) begin
+      plan_launch[ready] = staged_valid_q && staged_due_ok_q
+                        && (!tx_valid_q || (last_q && ready == 1));
+      plan_offset[ready] = plan_offset_t'(1);
+      if (plan_launch[ready]) begin
+        plan_offset[ready] += plan_offset_t'(staged_q.beats);
+      end else if (tx_valid_q && !(last_q && ready == 1)) begin
+        plan_offset[ready] += plan_offset_t'(beats_q - beat_q - beat_index_t'(ready));
+      end
+      if (load) begin
+        plan_offset[ready] += plan_offset_t'(staged_d.beats);
+      end else if (staged_valid_q && !plan_launch[ready]) begin
+        plan_offset[ready] += plan_offset_t'(staged_q.beats);
+      end
+      plan_low[ready] = {1'b0, run_cycle_i[CycleHalf-1:0]} + (CycleHalf + 1)'(plan_offset[ready]);
+    end
+  end
+
+  // slip and free cycle in halves, joined after the flops
+  assign slip_now = run_cycle_i - due_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accept_valid_q <= 1'b0;
+      accept_flow_q <= '0;
+      slip_q <= '0;
+      tx_event_q <= '0;
+      planned_free_q <= '0;
+    end else begin
+      accept_valid_q <= accept && first_q;
+      if (accept && first_q) begin
+        accept_flow_q <= flow_q;
+        {slip_q.carry, slip_q.low} <= {1'b0, run_cycle_i[CycleHalf-1:0]}
+            + {1'b0, ~due_q[CycleHalf-1:0]} + 1'b1;
+        slip_q.high_plain <= run_cycle_i[CycleBits-1:CycleHalf] + ~due_q[CycleBits-1:CycleHalf];
+        slip_q.high_carry <= run_cycle_i[CycleBits-1:CycleHalf] - due_q[CycleBits-1:CycleHalf];
+      end
+      tx_event_q.cell_valid <= accept && first_q;
+      tx_event_q.length <= length_q;
+      tx_event_q.dropped <= 1'b0;
+      tx_event_q.credit_overflow <= 1'b0;
+      {planned_free_q.carry, planned_free_q.low} <= plan_low[tx_tready_i];
+      planned_free_q.high_plain <= run_cycle_i[CycleBits-1:CycleHalf];
+      planned_free_q.high_carry <= run_cycle_i[CycleBits-1:CycleHalf] + 1'b1;
+    end
+  end
+
+  assign desc_ready_o = !staged_valid_q;
+  assign idle_o = !staged_valid_q && !tx_valid_q;
+  assign tx_tvalid_o = tx_valid_q;
+  assign tx_tdata_o = presented;
+  assign tx_tkeep_o = keep_q;
+  assign tx_tlast_o = last_q;
+  assign accept_valid_o = accept_valid_q;
+  always_comb begin
+    accept_o.flow = accept_flow_q;
+    accept_o.slip = cycle_join(slip_q);
+  end
+
+  assign tx_event_o = tx_event_q;
+  assign planned_free_o = cycle_join(planned_free_q);
+
+  // stream rules
+  `JTG_ASSERT_STATIC(PortInRange, PORT < MaxPorts)
+  `JTG_ASSERT(ValidHeldUntilReady, tx_tvalid_o && !tx_tready_i |=> tx_tvalid_o)
+  `JTG_ASSERT(BeatHeldUntilReady, tx_tvalid_o && !tx_tready_i |=> $stable(tx_tdata_o[StampLsb-1:0])
+                                  && $stable(tx_tkeep_o) && $stable(tx_tlast_o))
+  `JTG_ASSERT(PayloadHeldUntilReady, tx_tvalid_o && !tx_tready_i && !first_q |=> $stable(tx_tdata_o
+                                                                                            ))
+  `JTG_ASSERT(KeepContiguous,
+              tx_tvalid_o |-> tx_tkeep_o[0] && ((KeepBits'(tx_tkeep_o + 1'b1) & tx_tkeep_o) == '0))
+  `JTG_ASSERT(KeepFullBeforeLast, tx_tvalid_o && !tx_tlast_o |-> &tx_tkeep_o)
+  `JTG_ASSERT(LastOnFinalBeat, tx_tvalid_o |-> (tx_tlast_o == (beat_q + 1'b1 == beats_q)))
+  `JTG_ASSERT(ZeroPastKeep, tx_tvalid_o |-> (tx_tdata_o & ~keep_to_mask(tx_tkeep_o)) == '0)
+  `JTG_ASSERT(OutputKnown, tx_tvalid_o |-> !$isunknown({tx_tdata_o, tx_tkeep_o, tx_tlast_o}))
+
+  // first beat carries the stamp of its own cycle
+  `JTG_ASSERT(StampFollowsTime,
+              tx_tvalid_o && first_q |-> tx_tdata_o[StampLsb+:StampBits] == {time_i.now + $past
+              (tx_corr_i), time_i.epoch})
+  `JTG_ASSERT(TimeAheadInStep, time_ahead_i.cycle == time_i.cycle + 1'b1)
+  `JTG_ASSERT(NotBeforeDue, tx_tvalid_o && first_q && running_i |-> !slip_now[CycleBits-1])
+
+  // descriptor handshake
+  `JTG_ASSERT(
+      DescriptorLengthLegal,
+      load |-> desc_i.length >= cell_len_t'(MinCellBytes) && desc_i.length <= cell_len_t'(MaxCellBytes) && desc_i.length[1:0] == '0)
+  `JTG_ASSERT(DescriptorKnown, desc_valid_i |-> !$isunknown(desc_i))
+  `JTG_ASSERT(LaunchOnlyWhenStaged, launch |-> !load)
+  `JTG_ASSERT_KNOWN(ControlKnown, {desc_ready_o, tx_tvalid_o, accept_valid_o, idle_o,
+                                   tx_event_o.cell_valid})
+
+endmodule
