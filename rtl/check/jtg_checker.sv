@@ -107,6 +107,7 @@ module jtg_checker
   slot_kind_e compare_kind_q;
   flow_index_t compare_flow_q;
   logic compare_forward_q;
+  logic class_forward_q;
   rx_record_t compare_record_q;
   seq_t compare_next_q;
   window_state_t state_read;
@@ -303,9 +304,13 @@ module jtg_checker
     end
   end
 
+  // The forward flag is kept twice. One copy drives the wide state
+  // multiplexer and the other only the class pick, so neither is slowed by
+  // the other's load.
   always_ff @(posedge clk_i) begin
     if (slot_valid) begin
       compare_forward_q <= slot_forward;
+      class_forward_q   <= slot_forward;
       compare_record_q  <= slot_record;
       compare_next_q    <= slot_next;
     end
@@ -316,12 +321,17 @@ module jtg_checker
   jtg_checker_window #(
       .WINDOW(WINDOW)
   ) u_window (
-      .next_i  (state_in.next),
-      .bitmap_i(state_in.bitmap),
-      .seq_i   (compare_record_q.seq),
-      .class_o (window_class),
-      .next_o  (window_next),
-      .bitmap_o(window_bitmap)
+      .forward_i      (class_forward_q),
+      .result_next_i  (result_q.next),
+      .result_bitmap_i(result_q.bitmap),
+      .read_next_i    (state_read.next),
+      .read_bitmap_i  (state_read.bitmap),
+      .next_i         (state_in.next),
+      .bitmap_i       (state_in.bitmap),
+      .seq_i          (compare_record_q.seq),
+      .class_o        (window_class),
+      .next_o         (window_next),
+      .bitmap_o       (window_bitmap)
   );
 
   always_comb begin
@@ -468,6 +478,7 @@ module jtg_checker
   `JTG_ASSERT(OneSlotPerCycle, $onehot0({take_own, take_slow, op_go, sweep_go}))
   `JTG_ASSERT(OverdueOperationServed, op_first |-> op_go)
   `JTG_ASSERT(OwnNeverLate, compare_record && !compare_record_q.misdelivered |-> !compare_late)
+  `JTG_ASSERT(ForwardCopiesAgree, compare_valid_q |-> class_forward_q == compare_forward_q)
   `JTG_ASSERT(ForwardWhenFlowInFlight, same_flow_again |-> compare_forward_q)
   `JTG_ASSERT(StateKnown, compare_valid_q && compare_kind_q != SlotWrite |-> !$isunknown(state_in))
   `JTG_ASSERT(SweepBeforeTraffic, sweep_active_q |-> !record_ready)

@@ -17,8 +17,6 @@ module jtg_checker_queue #(
 
   localparam int unsigned AddrBits = $clog2(DEPTH);
   localparam int unsigned CountBits = $clog2(DEPTH + 1);
-  localparam int unsigned HeadDepth = 2;
-  localparam int unsigned HeadCountBits = $clog2(HeadDepth + 1);
   localparam logic [CountBits-1:0] FullCount = CountBits'(DEPTH);
   localparam logic [AddrBits-1:0] LastAddr = AddrBits'(DEPTH - 1);
 
@@ -27,22 +25,26 @@ module jtg_checker_queue #(
   logic [CountBits-1:0] stored_q;
   logic read_pending_q;
   logic [WIDTH-1:0] read_data;
-  logic [HeadCountBits-1:0] head_count;
-  logic head_empty;
+  logic head_valid_q;
+  logic spare_valid_q;
+  logic [WIDTH-1:0] head_q;
+  logic [WIDTH-1:0] spare_q;
   logic head_push;
   logic [WIDTH-1:0] head_push_data;
+  logic head_load;
+  logic head_room;
   logic bypass;
   logic store;
   logic fetch;
-  logic unused_head_full;
 
   // Entries go around the RAM only while it holds older ones or a read is in
   // flight, so order is kept. A fetch counts on the pop of this cycle, so the
   // two-entry head buffer sustains one pop a cycle.
-  assign bypass = push_i && (stored_q == '0) && !read_pending_q && (32'(head_count) < HeadDepth);
+  assign head_room = !(head_valid_q && spare_valid_q) &&
+      !(read_pending_q && (head_valid_q || spare_valid_q));
+  assign bypass = push_i && (stored_q == '0) && !read_pending_q && !(head_valid_q && spare_valid_q);
   assign store = push_i && !bypass && (stored_q != FullCount);
-  assign fetch = (stored_q != '0) &&
-      (32'(head_count) + 32'(read_pending_q) < HeadDepth + 32'(pop_i));
+  assign fetch = (stored_q != '0) && (head_room || pop_i);
 
   assign head_push = bypass || read_pending_q;
   assign head_push_data = read_pending_q ? read_data : push_data_i;
@@ -85,23 +87,37 @@ module jtg_checker_queue #(
   end
 
   // head buffer
-  jtg_fifo #(
-      .DEPTH(HeadDepth),
-      .WIDTH(WIDTH)
-  ) u_head (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (head_push),
-      .push_data_i(head_push_data),
-      .full_o     (unused_head_full),
-      .pop_i      (pop_i),
-      .pop_data_o (head_data_o),
-      .empty_o    (head_empty),
-      .count_o    (head_count)
-  );
+  // The head is a register of its own rather than a read multiplexer, since
+  // the bank's merge compares both queue heads early in the cycle. A new
+  // entry is always written to the spare, where it only counts if the head
+  // was taken.
+  assign head_load = !head_valid_q || pop_i;
 
-  assign head_valid_o = !head_empty;
-  assign empty_o = head_empty && (stored_q == '0) && !read_pending_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q  <= 1'b0;
+      spare_valid_q <= 1'b0;
+    end else begin
+      if (head_load) begin
+        head_valid_q <= spare_valid_q || head_push;
+      end
+      spare_valid_q <= head_valid_q && (pop_i ? (spare_valid_q && head_push) :
+                                                 (spare_valid_q || head_push));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_load) begin
+      head_q <= spare_valid_q ? spare_q : head_push_data;
+    end
+    if (head_push) begin
+      spare_q <= head_push_data;
+    end
+  end
+
+  assign head_data_o = head_q;
+  assign head_valid_o = head_valid_q;
+  assign empty_o = !head_valid_q && (stored_q == '0) && !read_pending_q;
   assign full_o = (stored_q == FullCount);
 
   `JTG_ASSERT_STATIC(DepthPowerOfTwo, DEPTH == (1 << AddrBits))
@@ -109,5 +125,7 @@ module jtg_checker_queue #(
   `JTG_ASSERT(NoPopWhenEmpty, pop_i |-> head_valid_o)
   `JTG_ASSERT(HeadFilledWhileStored, (stored_q != '0) && !read_pending_q |-> head_valid_o)
   `JTG_ASSERT(StoredInRange, stored_q <= FullCount)
+  `JTG_ASSERT(HeadNoOverflow, head_valid_q && spare_valid_q && !pop_i |-> !head_push)
+  `JTG_ASSERT(SpareBehindHead, spare_valid_q |-> head_valid_q)
 
 endmodule

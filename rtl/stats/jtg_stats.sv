@@ -147,13 +147,18 @@ module jtg_stats
   logic table_grant;
   logic table_data_valid;
   flow_stats_t table_data;
-  hist_count_t hist_live;
-  hist_count_t hist_snap;
-  port_count_t port_live;
-  port_count_t port_snap;
-  logic direct_capture;
-  port_count_t direct_value;
-  port_count_t direct_value_q;
+  logic direct_issue;
+  logic direct_read_q;
+  logic direct_ready_q;
+  logic [HistBins-1:0] hist_live_select_q;
+  logic [HistBins-1:0] hist_snap_select_q;
+  logic [NumPortCounters-1:0] port_live_select_q;
+  logic [NumPortCounters-1:0] port_snap_select_q;
+  hist_count_t hist_read;
+  port_split_t port_read;
+  port_split_t direct_value;
+  port_split_t direct_value_q;
+  port_count_t direct_count;
 
   always_comb begin
     if (table_req_i.write) begin
@@ -173,24 +178,55 @@ module jtg_stats
   assign table_flow_valid = table_go && !table_issued_q &&
       ((table_op_q.kind == TableFlowLive) || (table_op_q.kind == TableFlowSnap));
 
-  // bins and port counters are read into a register first, because their
-  // wide multiplexers and the response do not fit one cycle together
-  assign direct_capture = table_go && !table_issued_q && (table_op_q.kind == TableDirect);
+  // Bins and port counters are read in three steps. The index is decoded
+  // into one select register per entry and table, then the selected entry is
+  // captured, then the response is formed. A decoder driven straight from
+  // the index does not fit the cycle with the wide multiplexer behind it.
+  assign direct_issue = table_go && !table_issued_q && (table_op_q.kind == TableDirect);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_live_select_q <= '0;
+      hist_snap_select_q <= '0;
+      port_live_select_q <= '0;
+      port_snap_select_q <= '0;
+    end else if (direct_issue) begin
+      hist_live_select_q <= (table_op_q.table_id == TableHistLive) ?
+          HistBins'(1) << table_op_q.index[HistBinBits-1:0] : '0;
+      hist_snap_select_q <= (table_op_q.table_id == TableHistSnap) ?
+          HistBins'(1) << table_op_q.index[HistBinBits-1:0] : '0;
+      port_live_select_q <= (table_op_q.table_id == TablePortCnt) ?
+          NumPortCounters'(1) << table_op_q.index[3:0] : '0;
+      port_snap_select_q <= (table_op_q.table_id == TablePortSnap) ?
+          NumPortCounters'(1) << table_op_q.index[3:0] : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      direct_read_q  <= 1'b0;
+      direct_ready_q <= 1'b0;
+    end else begin
+      direct_read_q  <= direct_issue;
+      direct_ready_q <= direct_read_q;
+    end
+  end
 
   always_comb begin
-    unique case (table_op_q.table_id)
-      TableHistLive: direct_value = port_count_t'(hist_live);
-      TableHistSnap: direct_value = port_count_t'(hist_snap);
-      TablePortCnt: direct_value = port_live;
-      default: direct_value = port_snap;
-    endcase
+    direct_value = port_read;
+    direct_value.low = direct_value.low | LowBits'(hist_read);
   end
 
   always_ff @(posedge clk_i) begin
-    if (direct_capture) begin
+    if (direct_read_q) begin
       direct_value_q <= direct_value;
     end
   end
+
+  // a port counter's owed carry is settled on the way to the response
+  assign direct_count = {
+    direct_value_q.high + PortHighBits'(direct_value_q.carry), direct_value_q.low
+  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -212,7 +248,7 @@ module jtg_stats
         if (table_go) begin
           table_wait_q <= table_wait_q + 1'b1;
         end
-        if (table_grant || direct_capture) begin
+        if (table_grant || direct_issue) begin
           table_issued_q <= 1'b1;
         end
         if (table_data_valid) begin
@@ -220,11 +256,11 @@ module jtg_stats
           table_rsp_q.done  <= 1'b1;
           table_rsp_q.error <= 1'b0;
           table_rsp_q.data  <= flow_stats_words(table_data);
-        end else if (table_issued_q && (table_op_q.kind == TableDirect)) begin
+        end else if (direct_ready_q) begin
           table_pending_q   <= 1'b0;
           table_rsp_q.done  <= 1'b1;
           table_rsp_q.error <= 1'b0;
-          table_rsp_q.data  <= TableDataBits'(direct_value_q);
+          table_rsp_q.data  <= TableDataBits'(direct_count);
         end else if (table_go && (table_op_q.kind == TableRefused)) begin
           table_pending_q   <= 1'b0;
           table_rsp_q.done  <= 1'b1;
@@ -292,9 +328,9 @@ module jtg_stats
       .wipe_live_i           (init_busy || clear_i),
       .wipe_snap_i           (init_busy),
       .copy_i                (copy_class),
-      .read_bin_i            (table_op_q.index[HistBinBits-1:0]),
-      .live_count_o          (hist_live),
-      .snap_count_o          (hist_snap)
+      .read_live_i           (hist_live_select_q),
+      .read_snap_i           (hist_snap_select_q),
+      .read_count_o          (hist_read)
   );
 
   // port counters
@@ -312,9 +348,9 @@ module jtg_stats
       .copy_class_i (copy_class),
       .copy_rx_i    (copy_rx),
       .copy_bank_i  (snap_accept),
-      .read_id_i    (port_counter_e'(table_op_q.index[3:0])),
-      .live_count_o (port_live),
-      .snap_count_o (port_snap)
+      .read_live_i  (port_live_select_q),
+      .read_snap_i  (port_snap_select_q),
+      .read_count_o (port_read)
   );
 
   // inputs used only by assertions or by other units
@@ -332,6 +368,7 @@ module jtg_stats
   `JTG_ASSERT(RxEventAfterArrival, rx_any |-> rx_flags.arrival_cycle < time_i.cycle)
   `JTG_ASSERT(SnapshotWithinLimit,
               snap_busy_q |-> busy_cycles_q <= BusyCountBits'(SnapshotSweepLimit))
+  `JTG_ASSERT(DirectReadInOrder, direct_read_q |-> table_pending_q && table_issued_q)
   `JTG_ASSERT(TableOneAtATime, table_req_i.valid |-> !table_pending_q)
   `JTG_ASSERT(TableWithinLimit, table_pending_q && !init_busy |-> !(&table_wait_q))
   `JTG_ASSERT(InitWithinSweep, init_busy |-> time_i.cycle < cycle_t'(InitCycles))

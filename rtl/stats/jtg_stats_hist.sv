@@ -23,9 +23,9 @@ module jtg_stats_hist
     input  logic                            wipe_snap_i,
     input  logic                            copy_i,
     // table reads
-    input  hist_bin_t                       read_bin_i,
-    output hist_count_t                     live_count_o,
-    output hist_count_t                     snap_count_o
+    input  logic        [     HistBins-1:0] read_live_i,
+    input  logic        [     HistBins-1:0] read_snap_i,
+    output hist_count_t                     read_count_o
 );
 
   typedef struct packed {
@@ -36,21 +36,31 @@ module jtg_stats_hist
   } hist_op_t;
 
   localparam int unsigned DiffBits = LatencyBits + 1;
+  localparam int unsigned SplitBits = LatencyBits / 2;
+  localparam int unsigned UpperBits = LatencyBits - SplitBits;
   localparam hist_bin_t LastBin = hist_bin_t'(HistBins - 1);
 
   hist_op_t s1_op_q;
   hist_op_t s2_op_q;
   hist_op_t s3_op_q;
-  latency_t s1_latency_q;
+  logic [SplitBits-1:0] s1_low_q;
+  logic s1_borrow_q;
+  logic [UpperBits-1:0] s1_latency_upper_q;
+  logic [UpperBits-1:0] s1_base_upper_q;
   logic [DiffBits-1:0] s2_diff_q;
   hist_bin_t s3_bin_q;
   hist_count_t live_q[HistBins];
   hist_count_t snap_q[HistBins];
 
-  // stage 1, offset from the base
+  // offset from the base, the low half before stage 1 and the upper half in it
+  logic [SplitBits:0] low_diff;
+  logic [UpperBits:0] upper_diff;
   logic [DiffBits-1:0] diff;
 
-  assign diff = {1'b0, s1_latency_q} - {1'b0, hist_base_i};
+  assign low_diff = {1'b0, update_latency_i[SplitBits-1:0]} - {1'b0, hist_base_i[SplitBits-1:0]};
+  assign upper_diff = {1'b0, s1_latency_upper_q} - {1'b0, s1_base_upper_q} -
+      (UpperBits + 1)'(s1_borrow_q);
+  assign diff = {upper_diff, s1_low_q};
 
   // stage 2, bin width and clamp
   latency_t  scaled;
@@ -84,9 +94,12 @@ module jtg_stats_hist
   end
 
   always_ff @(posedge clk_i) begin
-    s1_latency_q <= update_latency_i;
-    s2_diff_q    <= diff;
-    s3_bin_q     <= bin;
+    s1_low_q           <= low_diff[SplitBits-1:0];
+    s1_borrow_q        <= low_diff[SplitBits];
+    s1_latency_upper_q <= update_latency_i[LatencyBits-1:SplitBits];
+    s1_base_upper_q    <= hist_base_i[LatencyBits-1:SplitBits];
+    s2_diff_q          <= diff;
+    s3_bin_q           <= bin;
   end
 
   // stage 3, bins
@@ -113,11 +126,18 @@ module jtg_stats_hist
   assign class_valid_o = s3_op_q.valid;
   assign class_o = s3_op_q.cls;
   assign post_o = s3_op_q.valid && s3_op_q.post;
-  assign live_count_o = live_q[read_bin_i];
-  assign snap_count_o = snap_q[read_bin_i];
+  // table read, one select bit set at most
+  always_comb begin
+    read_count_o = '0;
+    for (int index = 0; index < HistBins; index++) begin
+      read_count_o |= (read_live_i[index] ? live_q[index] : '0) |
+          (read_snap_i[index] ? snap_q[index] : '0);
+    end
+  end
 
   `JTG_ASSERT(CountedIsValid, s3_op_q.counted |-> s3_op_q.valid)
   `JTG_ASSERT(BinSaturates, s3_op_q.counted && !wipe_live_i |=> live_q[$past(s3_bin_q)] != '0)
+  `JTG_ASSERT(OneReadSelect, $onehot0({read_live_i, read_snap_i}))
   `JTG_ASSERT(ShiftKnown, s2_op_q.counted |-> !$isunknown(hist_shift_i))
 
 endmodule

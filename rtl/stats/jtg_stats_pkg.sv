@@ -12,6 +12,7 @@ package jtg_stats_pkg;
   localparam int unsigned ByteHighBits = ByteCountBits - LowBits;
   localparam int unsigned SumHighBits = LatencySumBits - LowBits;
   localparam int unsigned LatencyHighBits = LatencyBits - LowBits;
+  localparam int unsigned PortHighBits = PortCounterBits - LowBits;
 
   // snapshot timing
   localparam int unsigned SettleCycles = 512;
@@ -21,6 +22,15 @@ package jtg_stats_pkg;
   typedef logic [HistCountBits-1:0] hist_count_t;
   typedef logic [HistBinBits-1:0] hist_bin_t;
   typedef logic [PortCounterBits-1:0] port_count_t;
+
+  // A port counter's upper word takes the carry of its low word a cycle
+  // later. Until then the carry is held beside it, and the value is
+  // {high + carry, low}.
+  typedef struct packed {
+    logic                    carry;
+    logic [PortHighBits-1:0] high;
+    logic [LowBits-1:0]      low;
+  } port_split_t;
 
   // fields finished in the first compute stage
   typedef struct packed {

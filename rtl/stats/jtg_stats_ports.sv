@@ -4,25 +4,25 @@ module jtg_stats_ports
   import jtg_pkg::*;
   import jtg_stats_pkg::*;
 (
-    input  logic          clk_i,
-    input  logic          rst_ni,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
     // events
-    input  tx_flags_t     tx_event_i,
-    input  rx_flags_t     rx_event_i,
-    input  bank_event_t   bank_event_i,
-    input  logic          class_valid_i,
-    input  class_e        class_i,
+    input  tx_flags_t                         tx_event_i,
+    input  rx_flags_t                         rx_event_i,
+    input  bank_event_t                       bank_event_i,
+    input  logic                              class_valid_i,
+    input  class_e                            class_i,
     // wipe and snapshot copy, by group
-    input  logic          wipe_live_i,
-    input  logic          wipe_snap_i,
-    input  logic          copy_tx_i,
-    input  logic          copy_class_i,
-    input  logic          copy_rx_i,
-    input  logic          copy_bank_i,
+    input  logic                              wipe_live_i,
+    input  logic                              wipe_snap_i,
+    input  logic                              copy_tx_i,
+    input  logic                              copy_class_i,
+    input  logic                              copy_rx_i,
+    input  logic                              copy_bank_i,
     // table reads
-    input  port_counter_e read_id_i,
-    output port_count_t   live_count_o,
-    output port_count_t   snap_count_o
+    input  logic        [NumPortCounters-1:0] read_live_i,
+    input  logic        [NumPortCounters-1:0] read_snap_i,
+    output port_split_t                       read_count_o
 );
 
   typedef logic [NumPortCounters-1:0] counter_mask_t;
@@ -65,8 +65,8 @@ module jtg_stats_ports
   );
   localparam counter_mask_t BankGroup = counter_bit(PcOverrun) | counter_bit(PcLateMerge);
 
-  port_count_t live_q[NumPortCounters];
-  port_count_t snap_q[NumPortCounters];
+  port_split_t live_q[NumPortCounters];
+  port_split_t snap_q[NumPortCounters];
   cell_len_t increment[NumPortCounters];
   counter_mask_t copy;
 
@@ -98,12 +98,14 @@ module jtg_stats_ports
       ({NumPortCounters{copy_bank_i}} & BankGroup);
 
   // counters, each copied before its own increment of the copy cycle
+  // The carry is copied along, so a snapshot owes the same carry.
   always_ff @(posedge clk_i) begin
     for (int id = 0; id < NumPortCounters; id++) begin
       if (wipe_live_i) begin
         live_q[id] <= '0;
       end else begin
-        live_q[id] <= live_q[id] + PortCounterBits'(increment[id]);
+        {live_q[id].carry, live_q[id].low} <= {1'b0, live_q[id].low} + (LowBits + 1)'(increment[id]);
+        live_q[id].high <= live_q[id].high + PortHighBits'(live_q[id].carry);
       end
       if (wipe_snap_i) begin
         snap_q[id] <= '0;
@@ -117,12 +119,19 @@ module jtg_stats_ports
   logic unused_arrival;
 
   assign unused_arrival = ^rx_event_i.arrival_cycle;
-  assign live_count_o   = live_q[read_id_i];
-  assign snap_count_o   = snap_q[read_id_i];
+
+  // table read, one select bit set at most
+  always_comb begin
+    read_count_o = '0;
+    for (int id = 0; id < NumPortCounters; id++) begin
+      read_count_o |= (read_live_i[id] ? live_q[id] : '0) | (read_snap_i[id] ? snap_q[id] : '0);
+    end
+  end
 
   `JTG_ASSERT_STATIC(GroupsCoverEveryCounter, (TxGroup | ClassGroup | RxGroup | BankGroup) == '1)
   `JTG_ASSERT_KNOWN(EventsKnown, {tx_event_i.sent, tx_event_i.dropped, tx_event_i.credit_overflow,
                                   rx_event_i.received, bank_event_i})
+  `JTG_ASSERT(OneReadSelect, $onehot0({read_live_i, read_snap_i}))
   `JTG_ASSERT(TxLengthKnown, tx_event_i.sent |-> !$isunknown(tx_event_i.length))
 
 endmodule

@@ -36,7 +36,7 @@ BEAT_BYTES = 32
 MAX_BEATS = 8
 LENGTHS = list(range(64, 257, 4))
 INC = 0x0002_9AAA  # integer part of the reset increment
-BIT_ERROR_BITS = 9
+BIT_ERROR_BITS = 11
 
 # packed layouts, most significant field first
 RECORD_FIELDS = [
@@ -622,7 +622,7 @@ async def test_verifier_classes(dut):
     cell[40] ^= 0x81
     send(to_beats(bytes(cell)))
 
-    # bit errors with a good trailer, including the saturated count
+    # bit errors with a good trailer, up to every payload bit of a full cell
     for length, flips in ((64, 1), (68, 32), (96, 17), (256, 200), (256, 600), (256, 1760)):
         cell = bytearray(good_cell(length)[5])
         positions = rng.sample(range(8 * 32, 8 * (length - 4)), flips)
@@ -647,7 +647,7 @@ async def test_verifier_classes(dut):
     assert classes.count((1, 0)) >= 3 and classes.count((0, 1)) >= 15
     records = [record for _, record in expected if record]
     assert {record["stale"] for record in records} == {0, 1}
-    assert any(record["bit_errors"] == (1 << BIT_ERROR_BITS) - 1 for record in records)
+    assert any(record["bit_errors"] == 8 * (256 - 36) for record in records)
     assert any(not record["crc_ok"] for record in records)
     assert any(record["misdelivered"] for record in records)
     assert any(record.get("latency") == 0 for record in records)

@@ -45,12 +45,12 @@ DRAIN = 400
 
 RECORD_FIELDS = (
     ("flow", 16), ("seq", 32), ("length", 9), ("latency", 40), ("latency_valid", 1),
-    ("crc_ok", 1), ("stale", 1), ("bit_errors", 9), ("arrival_port", 3),
+    ("crc_ok", 1), ("stale", 1), ("bit_errors", 11), ("arrival_port", 3),
     ("arrival_cycle", 48), ("misdelivered", 1),
 )
 UPDATE_FIELDS = (
     ("flow", 16), ("cls", 3), ("lost", 32), ("length", 9), ("latency", 40),
-    ("latency_valid", 1), ("bit_errors", 9), ("misdelivered", 1), ("arrival_cycle", 48),
+    ("latency_valid", 1), ("bit_errors", 11), ("misdelivered", 1), ("arrival_cycle", 48),
 )
 RECORD_BITS = sum(width for _, width in RECORD_FIELDS)
 UPDATE_BITS = sum(width for _, width in UPDATE_FIELDS)

@@ -36,7 +36,7 @@ MASK64 = (1 << 64) - 1
 
 # packed layouts, most significant field first
 UPDATE_FIELDS = (("flow", 16), ("cls", 3), ("lost", 32), ("length", 9), ("latency", 40),
-                 ("latency_valid", 1), ("bit_errors", 9), ("misdelivered", 1), ("arrival", 48))
+                 ("latency_valid", 1), ("bit_errors", 11), ("misdelivered", 1), ("arrival", 48))
 TX_FIELDS = (("cell", 1), ("length", 9), ("dropped", 1), ("credit_overflow", 1))
 RX_FIELDS = (("cell", 1), ("header", 1), ("framing", 1), ("crc", 1), ("stale", 1),
              ("misdelivered", 1), ("arrival", 48))
