@@ -1,0 +1,492 @@
+`include "jtg_assert.svh"
+
+module jtg_sched
+  import jtg_pkg::*;
+  import jtg_sched_pkg::*;
+#(
+    parameter int unsigned PORT = 0,
+    parameter int unsigned NUM_PORTS = DefaultNumPorts,
+    parameter int unsigned FLOWS_PER_PORT = DefaultFlowsPerPort,
+    localparam int unsigned FlowBits = $clog2(FLOWS_PER_PORT)
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  time_word_t                     time_i,
+    input  time_events_t                   events_i,
+    input  logic                           init_done_i,
+    // credit manager
+    input  logic         [NumChannels-1:0] credit_ok_i,
+    input  logic                           quiesce_i,
+    output logic                           consume_valid_o,
+    output channel_t                       consume_channel_o,
+    output logic         [NumChannels-1:0] offer_o,
+    // builder
+    output logic                           desc_valid_o,
+    output cell_desc_t                     desc_o,
+    input  logic                           desc_ready_i,
+    input  logic                           accept_valid_i,
+    input  accept_info_t                   accept_i,
+    input  cycle_t                         planned_free_i,
+    output cycle_t                         run_cycle_o,
+    output logic                           running_o,
+    output logic                           flushing_o,
+    output logic                           apply_busy_o,
+    output tx_event_t                      tx_event_o,
+    // tables 1, 2 and 6
+    input  table_req_t                     table_req_i,
+    output table_rsp_t                     table_rsp_o
+);
+
+  localparam int unsigned SweepCycles = (FLOWS_PER_PORT > NumProfiles) ? FLOWS_PER_PORT : NumProfiles;
+  localparam int unsigned SweepBits = $clog2(SweepCycles + 1);
+  localparam int unsigned WheelLinks = 4;
+  localparam int unsigned LinkWrites = WheelLinks + 2 * NumChannels;
+  localparam int unsigned LinkReads = 2;
+  localparam cycle_t StartCycle = cycle_t'(1) - cycle_t'(FLOWS_PER_PORT) - cycle_t'(StartDelayExtra);
+  localparam logic [15:0] FlowBase = 16'(PORT * FLOWS_PER_PORT);
+
+  // initialization sweep of the tables
+  logic [SweepBits-1:0] sweep_count_q;
+  logic sweep;
+
+  assign sweep = sweep_count_q != SweepBits'(SweepCycles);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_count_q <= '0;
+    end else if (sweep) begin
+      sweep_count_q <= sweep_count_q + 1'b1;
+    end
+  end
+
+  // run control
+  run_state_e state_q;
+  cycle_t run_cycle_q;
+  logic [$clog2(FlushDrainCycles+1)-1:0] flush_count_q;
+  logic start;
+  logic clear;
+  logic live;
+  logic scan;
+  logic start_busy;
+
+  assign start = events_i.start && state_q == RunIdle && init_done_i && !sweep;
+  assign live  = state_q == RunPlace || state_q == RunLive;
+  assign clear = state_q == RunFlush;
+  assign scan  = live && !cycle_lt(run_cycle_q, -cycle_t'(ScanLead));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= RunIdle;
+      run_cycle_q   <= '0;
+      flush_count_q <= '0;
+    end else begin
+      run_cycle_q <= start ? StartCycle : run_cycle_q + 1'b1;
+      unique case (state_q)
+        RunIdle: begin
+          if (start) state_q <= RunPlace;
+        end
+        RunPlace, RunLive: begin
+          if (events_i.stop) begin
+            state_q       <= RunFlush;
+            flush_count_q <= '0;
+          end else if (state_q == RunPlace && !start_busy) begin
+            state_q <= RunLive;
+          end
+        end
+        default: begin
+          flush_count_q <= flush_count_q + 1'b1;
+          if (flush_count_q == ($clog2(FlushDrainCycles + 1))'(FlushDrainCycles)) begin
+            state_q <= RunIdle;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign run_cycle_o = run_cycle_q;
+  assign running_o   = state_q != RunIdle;
+  assign flushing_o  = clear;
+
+  // the shadow refill after an apply is reported busy for NumProfiles cycles
+  logic [ProfileBits:0] apply_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apply_count_q <= '0;
+    end else if (events_i.apply) begin
+      apply_count_q <= (ProfileBits + 1)'(NumProfiles);
+    end else if (apply_count_q != '0) begin
+      apply_count_q <= apply_count_q - 1'b1;
+    end
+  end
+
+  assign apply_busy_o = apply_count_q != '0;
+
+  // table routing
+  logic table_flow;
+  logic table_profile;
+  logic table_slip;
+  logic table_unknown_q;
+  logic flow_done;
+  logic [TableDataBits-1:0] flow_data;
+  logic profile_done;
+  logic profile_error;
+  profile_t profile_data;
+  logic slip_done;
+  logic [4*SlipBits-1:0] slip_data;
+  profile_t profile_write;
+  flow_setup_t flow_write;
+  logic [TableDataBits-1:0] request_data;
+
+  assign request_data = table_req_i.data;
+  assign table_flow = table_req_i.valid && table_req_i.table_id == TableTxFlow;
+  assign table_profile = table_req_i.valid && table_req_i.table_id == TableProfile;
+  assign table_slip = table_req_i.valid && table_req_i.table_id == TableSlip && !table_req_i.write;
+
+  always_comb begin
+    profile_write.kind     = profile_kind_e'(request_data[2:0]);
+    profile_write.length   = request_data[24:16];
+    profile_write.gap_a    = {request_data[2*AxilDataBits+:8], request_data[AxilDataBits+:32]};
+    profile_write.gap_b    = {request_data[4*AxilDataBits+:8], request_data[3*AxilDataBits+:32]};
+    profile_write.step     = {request_data[6*AxilDataBits+:8], request_data[5*AxilDataBits+:32]};
+    profile_write.burst    = request_data[7*AxilDataBits+:16];
+    flow_write.enable      = request_data[0];
+    flow_write.channel     = request_data[3:1];
+    flow_write.profile     = request_data[9:4];
+    flow_write.tag         = request_data[31:16];
+    flow_write.initial_seq = request_data[AxilDataBits+:SeqBits];
+    flow_write.offset      = request_data[2*AxilDataBits+:18];
+    flow_write.seed        = request_data[3*AxilDataBits+:32];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_unknown_q <= 1'b0;
+    end else begin
+      table_unknown_q <= table_req_i.valid && !table_flow && !table_profile && !table_slip;
+    end
+  end
+
+  always_comb begin
+    table_rsp_o = '0;
+    table_rsp_o.done = flow_done || profile_done || slip_done || table_unknown_q;
+    table_rsp_o.error = profile_error || table_unknown_q;
+    if (flow_done) begin
+      table_rsp_o.data = flow_data;
+    end else if (profile_done) begin
+      table_rsp_o.data[2:0] = profile_data.kind;
+      table_rsp_o.data[24:16] = profile_data.length;
+      table_rsp_o.data[AxilDataBits+:32] = profile_data.gap_a[31:0];
+      table_rsp_o.data[2*AxilDataBits+:8] = profile_data.gap_a[GapBits-1:32];
+      table_rsp_o.data[3*AxilDataBits+:32] = profile_data.gap_b[31:0];
+      table_rsp_o.data[4*AxilDataBits+:8] = profile_data.gap_b[GapBits-1:32];
+      table_rsp_o.data[5*AxilDataBits+:32] = profile_data.step[31:0];
+      table_rsp_o.data[6*AxilDataBits+:8] = profile_data.step[GapBits-1:32];
+      table_rsp_o.data[7*AxilDataBits+:16] = profile_data.burst;
+    end else if (slip_done) begin
+      table_rsp_o.data[4*SlipBits-1:0] = slip_data;
+    end
+  end
+
+  // formation
+  logic choose;
+  logic stale;
+  logic [FlowBits-1:0] choice_flow;
+  channel_t choice_channel;
+  cell_word_t choice_word;
+  logic profile_read;
+  logic [ProfileBits-1:0] profile_index;
+  profile_t profile_active;
+  logic place;
+  logic place_start;
+  logic [FlowBits-1:0] place_flow;
+  channel_t place_channel;
+  cell_word_t place_word;
+  logic zero_slip;
+  logic [FlowBits-1:0] zero_slip_flow;
+
+  jtg_sched_form #(
+      .FLOWS_PER_PORT(FLOWS_PER_PORT)
+  ) u_form (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .sweep_i         (sweep),
+      .sweep_flow_i    (sweep_count_q[FlowBits-1:0]),
+      .run_cycle_i     (run_cycle_q),
+      .running_i       (live),
+      .flush_i         (clear),
+      .choose_i        (choose),
+      .choose_flow_i   (choice_flow),
+      .choose_due_i    (choice_word.due),
+      .choose_length_i (choice_word.info.length),
+      .planned_free_i  (planned_free_i),
+      .stale_o         (stale),
+      .start_i         (start),
+      .start_busy_o    (start_busy),
+      .profile_read_o  (profile_read),
+      .profile_index_o (profile_index),
+      .profile_i       (profile_active),
+      .place_o         (place),
+      .place_start_o   (place_start),
+      .place_flow_o    (place_flow),
+      .place_channel_o (place_channel),
+      .place_word_o    (place_word),
+      .table_i         (table_flow),
+      .table_write_i   (table_req_i.write),
+      .table_flow_i    (table_req_i.index[FlowBits-1:0]),
+      .table_setup_i   (flow_write),
+      .table_done_o    (flow_done),
+      .table_data_o    (flow_data),
+      .zero_slip_o     (zero_slip),
+      .zero_slip_flow_o(zero_slip_flow)
+  );
+
+  jtg_sched_profile u_profile (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .sweep_i       (sweep && sweep_count_q < SweepBits'(NumProfiles)),
+      .sweep_index_i (sweep_count_q[ProfileBits-1:0]),
+      .apply_i       (events_i.apply),
+      .form_read_i   (profile_read),
+      .form_index_i  (profile_index),
+      .form_profile_o(profile_active),
+      .table_i       (table_profile),
+      .table_write_i (table_req_i.write),
+      .table_index_i (table_req_i.index[ProfileBits:0]),
+      .table_data_i  (profile_write),
+      .table_done_o  (profile_done),
+      .table_error_o (profile_error),
+      .table_data_o  (profile_data)
+  );
+
+  jtg_sched_slip #(
+      .FLOWS_PER_PORT(FLOWS_PER_PORT)
+  ) u_slip (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .sweep_i      (sweep),
+      .sweep_flow_i (sweep_count_q[FlowBits-1:0]),
+      .accept_i     (accept_valid_i),
+      .accept_flow_i(accept_i.flow[FlowBits-1:0]),
+      .accept_slip_i(accept_i.slip),
+      .zero_i       (zero_slip),
+      .zero_flow_i  (zero_slip_flow),
+      .table_i      (table_slip),
+      .table_flow_i (table_req_i.index[FlowBits-1:0]),
+      .table_done_o (slip_done),
+      .table_data_o (slip_data)
+  );
+
+  // placement: far cells go to the wheel, near ones to the holding set
+  logic place_wheel;
+  logic place_hold;
+
+  assign place_wheel = place && (place_start || !cycle_lt(
+      place_word.due, run_cycle_q + cycle_t'(PlacementThreshold)
+  ));
+  assign place_hold = place && !place_wheel;
+
+  // next pointers
+  logic [LinkWrites-1:0] link_write;
+  logic [LinkWrites-1:0][FlowBits-1:0] link_flow;
+  logic [LinkWrites-1:0][FlowBits-1:0] link_next;
+  logic [LinkReads-1:0][FlowBits-1:0] link_read_flow;
+  logic [LinkReads-1:0][FlowBits-1:0] link_read_next;
+
+  jtg_sched_links #(
+      .FLOWS (FLOWS_PER_PORT),
+      .WRITES(LinkWrites),
+      .READS (LinkReads)
+  ) u_links (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .write_i     (link_write),
+      .write_flow_i(link_flow),
+      .write_next_i(link_next),
+      .read_flow_i (link_read_flow),
+      .read_next_o (link_read_next)
+  );
+
+  // wheel
+  logic [NumChannels-1:0] merge_valid;
+  logic [NumChannels-1:0][FlowBits-1:0] merge_head;
+  logic [NumChannels-1:0][FlowBits-1:0] merge_tail;
+  cycle_t merge_due;
+  logic migrating;
+
+  jtg_sched_wheel #(
+      .FLOWS_PER_PORT(FLOWS_PER_PORT)
+  ) u_wheel (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear),
+      .scan_i         (scan),
+      .run_cycle_i    (run_cycle_q),
+      .place_i        (place_wheel && !clear),
+      .place_flow_i   (place_flow),
+      .place_channel_i(place_channel),
+      .place_due_i    (place_word.due),
+      .merge_valid_o  (merge_valid),
+      .merge_head_o   (merge_head),
+      .merge_tail_o   (merge_tail),
+      .merge_due_o    (merge_due),
+      .link_write_o   (link_write[WheelLinks-1:0]),
+      .link_flow_o    (link_flow[WheelLinks-1:0]),
+      .link_next_o    (link_next[WheelLinks-1:0]),
+      .walk_flow_o    (link_read_flow[1]),
+      .walk_next_i    (link_read_next[1]),
+      .migrating_o    (migrating)
+  );
+
+  // channel queues
+  logic [NumChannels-1:0] move;
+  logic [NumChannels-1:0][FlowBits-1:0] move_flow;
+  cell_word_t [NumChannels-1:0] move_word;
+  logic [NumChannels-1:0] pop_wheel;
+  logic [NumChannels-1:0] pop_late;
+  logic [NumChannels-1:0] refill;
+  logic [NumChannels-1:0][FlowBits-1:0] refill_flow;
+  logic [NumChannels-1:0] wheel_valid;
+  logic [NumChannels-1:0][FlowBits-1:0] wheel_flow;
+  cell_word_t [NumChannels-1:0] wheel_word;
+  logic [NumChannels-1:0] wheel_busy;
+  logic [NumChannels-1:0] late_valid;
+  logic [NumChannels-1:0][FlowBits-1:0] late_flow;
+  cell_word_t [NumChannels-1:0] late_word;
+  logic [NumChannels-1:0] late_busy;
+
+  for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
+    localparam int unsigned WheelLink = WheelLinks + channel;
+    localparam int unsigned LateLink = WheelLinks + NumChannels + channel;
+
+    jtg_sched_queue #(
+        .FLOWS_PER_PORT(FLOWS_PER_PORT)
+    ) u_queue (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .clear_i          (clear),
+        .merge_i          (merge_valid[channel]),
+        .merge_head_i     (merge_head[channel]),
+        .merge_tail_i     (merge_tail[channel]),
+        .merge_due_i      (merge_due),
+        .move_i           (move[channel]),
+        .move_flow_i      (move_flow[channel]),
+        .move_word_i      (move_word[channel]),
+        .pop_wheel_i      (pop_wheel[channel]),
+        .pop_late_i       (pop_late[channel]),
+        .store_i          (place && place_channel == channel_t'(channel)),
+        .store_flow_i     (place_flow),
+        .store_word_i     (place_word),
+        .refill_o         (refill[channel]),
+        .refill_flow_o    (refill_flow[channel]),
+        .refill_next_i    (link_read_next[0]),
+        .wheel_valid_o    (wheel_valid[channel]),
+        .wheel_flow_o     (wheel_flow[channel]),
+        .wheel_word_o     (wheel_word[channel]),
+        .wheel_busy_o     (wheel_busy[channel]),
+        .late_valid_o     (late_valid[channel]),
+        .late_flow_o      (late_flow[channel]),
+        .late_word_o      (late_word[channel]),
+        .late_busy_o      (late_busy[channel]),
+        .link_wheel_o     (link_write[WheelLink]),
+        .link_wheel_flow_o(link_flow[WheelLink]),
+        .link_wheel_next_o(link_next[WheelLink]),
+        .link_late_o      (link_write[LateLink]),
+        .link_late_flow_o (link_flow[LateLink]),
+        .link_late_next_o (link_next[LateLink])
+    );
+  end
+
+  // one channel refills at a time
+  always_comb begin
+    link_read_flow[0] = '0;
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      if (refill[channel]) begin
+        link_read_flow[0] = refill_flow[channel];
+      end
+    end
+  end
+
+  // choice, never in the cycle after a choice or a drop
+  logic chose_q;
+  logic offer_valid;
+  logic choice_enable;
+
+  assign choice_enable = live && !quiesce_i && !chose_q;
+
+  jtg_sched_choice #(
+      .FLOWS_PER_PORT(FLOWS_PER_PORT)
+  ) u_choice (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear),
+      .run_cycle_i     (run_cycle_q),
+      .enable_i        (choice_enable),
+      .ready_i         (desc_ready_i),
+      .credit_ok_i     (credit_ok_i),
+      .wheel_valid_i   (wheel_valid),
+      .wheel_flow_i    (wheel_flow),
+      .wheel_word_i    (wheel_word),
+      .late_valid_i    (late_valid),
+      .late_flow_i     (late_flow),
+      .late_word_i     (late_word),
+      .late_busy_i     (late_busy),
+      .hold_i          (place_hold && !clear),
+      .hold_flow_i     (place_flow),
+      .hold_channel_i  (place_channel),
+      .hold_word_i     (place_word),
+      .offer_valid_o   (offer_valid),
+      .choose_o        (choose),
+      .choice_channel_o(choice_channel),
+      .choice_flow_o   (choice_flow),
+      .choice_word_o   (choice_word),
+      .offer_o         (offer_o),
+      .pop_wheel_o     (pop_wheel),
+      .pop_late_o      (pop_late),
+      .move_o          (move),
+      .move_flow_o     (move_flow),
+      .move_word_o     (move_word)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chose_q    <= 1'b0;
+      tx_event_o <= '0;
+    end else begin
+      chose_q            <= choose;
+      tx_event_o.dropped <= choose && stale;
+    end
+  end
+
+  // a stale cell is dropped at the choice without a credit
+  assign desc_valid_o      = offer_valid && !stale;
+  assign consume_valid_o   = choose && !stale;
+  assign consume_channel_o = choice_channel;
+
+  always_comb begin
+    desc_o         = '0;
+    desc_o.flow    = FlowBase | 16'(choice_flow);
+    desc_o.tag     = choice_word.info.tag;
+    desc_o.channel = choice_channel;
+    desc_o.length  = choice_word.info.length;
+    desc_o.seq     = choice_word.info.seq;
+    desc_o.due     = choice_word.due;
+  end
+
+  // unused inputs of the shared interface
+  logic unused;
+
+  assign unused = ^{time_i, events_i.snapshot, request_data[TableDataBits-1:7*AxilDataBits+16],
+                    request_data[7*AxilDataBits-1:6*AxilDataBits+8],
+                    request_data[5*AxilDataBits-1:4*AxilDataBits+8],
+                    request_data[3*AxilDataBits-1:2*AxilDataBits+8], request_data[15:10], accept_i.flow[15:FlowBits], migrating,
+                    table_req_i.index[TableIndexBits-1:FlowBits], wheel_busy};
+
+  `JTG_ASSERT_STATIC(FlowsPowerOfTwo, FLOWS_PER_PORT == (1 << FlowBits))
+  `JTG_ASSERT_STATIC(PortInRange, PORT < NUM_PORTS)
+  `JTG_ASSERT(ConsumeWithCredit, consume_valid_o |-> credit_ok_i[consume_channel_o])
+  `JTG_ASSERT(NoChoiceWhenQuiesced, quiesce_i |-> !consume_valid_o)
+  `JTG_ASSERT(BuilderBusyAfterChoice, consume_valid_o |=> !desc_ready_i)
+  `JTG_ASSERT_KNOWN(DescValidKnown, desc_valid_o)
+
+endmodule

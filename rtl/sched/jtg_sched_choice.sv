@@ -1,0 +1,244 @@
+`include "jtg_assert.svh"
+
+module jtg_sched_choice
+  import jtg_pkg::*;
+  import jtg_sched_pkg::*;
+#(
+    parameter int unsigned FLOWS_PER_PORT = 512,
+    localparam int unsigned FlowBits = $clog2(FLOWS_PER_PORT)
+) (
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       clear_i,
+    input  cycle_t                                     run_cycle_i,
+    // a choice may be taken this cycle
+    input  logic                                       enable_i,
+    input  logic                                       ready_i,
+    input  logic       [NumChannels-1:0]               credit_ok_i,
+    // queue heads
+    input  logic       [NumChannels-1:0]               wheel_valid_i,
+    input  logic       [NumChannels-1:0][FlowBits-1:0] wheel_flow_i,
+    input  cell_word_t [NumChannels-1:0]               wheel_word_i,
+    input  logic       [NumChannels-1:0]               late_valid_i,
+    input  logic       [NumChannels-1:0][FlowBits-1:0] late_flow_i,
+    input  cell_word_t [NumChannels-1:0]               late_word_i,
+    input  logic       [NumChannels-1:0]               late_busy_i,
+    // cell placed into the holding set this cycle
+    input  logic                                       hold_i,
+    input  logic       [   FlowBits-1:0]               hold_flow_i,
+    input  channel_t                                   hold_channel_i,
+    input  cell_word_t                                 hold_word_i,
+    // chosen cell, a transfer when ready
+    output logic                                       offer_valid_o,
+    output logic                                       choose_o,
+    output channel_t                                   choice_channel_o,
+    output logic       [   FlowBits-1:0]               choice_flow_o,
+    output cell_word_t                                 choice_word_o,
+    output logic       [NumChannels-1:0]               offer_o,
+    // queue updates
+    output logic       [NumChannels-1:0]               pop_wheel_o,
+    output logic       [NumChannels-1:0]               pop_late_o,
+    output logic       [NumChannels-1:0]               move_o,
+    output logic       [NumChannels-1:0][FlowBits-1:0] move_flow_o,
+    output cell_word_t [NumChannels-1:0]               move_word_o
+);
+
+  localparam int unsigned Items = HoldingEntries + 1;
+  localparam int unsigned NewItem = HoldingEntries;
+
+  typedef struct packed {
+    logic                      valid;
+    logic [FlowBits-1:0] flow;
+    channel_t                  channel;
+    cell_word_t                word;
+  } hold_entry_t;
+
+  hold_entry_t [HoldingEntries-1:0] entry_q;
+  logic [HoldingEntries-1:0] entry_valid_q;
+  logic [HoldingEntries-1:0][HoldingEntries-1:0] older_q;
+  hold_entry_t [Items-1:0] item;
+  cycle_t horizon;
+
+  assign horizon = run_cycle_i + cycle_t'(ChoiceLead);
+
+  always_comb begin
+    for (int index = 0; index < HoldingEntries; index++) begin
+      item[index] = entry_q[index];
+      item[index].valid = entry_valid_q[index];
+    end
+    item[NewItem] = '{
+        valid: hold_i,
+        flow : hold_flow_i,
+        channel: hold_channel_i,
+        word: hold_word_i
+    };
+  end
+
+  // holding set: one mover per channel, smallest due then earliest placed
+  logic [Items-1:0] eligible;
+  logic [Items-1:0][Items-1:0] precedes;
+  logic [Items-1:0] mover;
+
+  always_comb begin
+    for (int index = 0; index < Items; index++) begin
+      eligible[index] = item[index].valid && cycle_le(item[index].word.due, horizon);
+    end
+    for (int index = 0; index < Items; index++) begin
+      for (int other = 0; other < Items; other++) begin
+        if (index == other) begin
+          precedes[index][other] = 1'b0;
+        end else if (item[index].word.due != item[other].word.due) begin
+          precedes[index][other] = cycle_lt(item[index].word.due, item[other].word.due);
+        end else if (index == NewItem) begin
+          precedes[index][other] = 1'b0;
+        end else if (other == NewItem) begin
+          precedes[index][other] = 1'b1;
+        end else begin
+          precedes[index][other] = older_q[index][other];
+        end
+      end
+    end
+    for (int index = 0; index < Items; index++) begin
+      mover[index] = eligible[index];
+      for (int other = 0; other < Items; other++) begin
+        if (other != index && eligible[other] && item[other].channel == item[index].channel &&
+            !precedes[index][other]) begin
+          mover[index] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    move_o      = '0;
+    move_flow_o = '0;
+    move_word_o = '0;
+    for (int index = 0; index < Items; index++) begin
+      if (mover[index]) begin
+        move_o[item[index].channel]      = 1'b1;
+        move_flow_o[item[index].channel] = item[index].flow;
+        move_word_o[item[index].channel] = item[index].word;
+      end
+    end
+  end
+
+  // channel offers: the wheel head when due by the horizon, else the late head
+  logic [NumChannels-1:0] wheel_ok;
+  logic [NumChannels-1:0] late_ok;
+  logic [NumChannels-1:0] take_late;
+  logic [NumChannels-1:0][FlowBits-1:0] late_flow;
+  cell_word_t [NumChannels-1:0] late_word;
+  logic [NumChannels-1:0] offer_ok;
+  logic [NumChannels-1:0][FlowBits-1:0] offer_flow;
+  cell_word_t [NumChannels-1:0] offer_word;
+
+  always_comb begin
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      wheel_ok[channel] = wheel_valid_i[channel] && cycle_le(wheel_word_i[channel].due, horizon);
+      if (late_busy_i[channel]) begin
+        late_ok[channel]   = late_valid_i[channel];
+        late_flow[channel] = late_flow_i[channel];
+        late_word[channel] = late_word_i[channel];
+      end else begin
+        late_ok[channel]   = move_o[channel];
+        late_flow[channel] = move_flow_o[channel];
+        late_word[channel] = move_word_o[channel];
+      end
+      take_late[channel] = late_ok[channel] &&
+          (!wheel_ok[channel] || cycle_lt(late_word[channel].due, wheel_word_i[channel].due));
+      offer_ok[channel] = wheel_ok[channel] || late_ok[channel];
+      offer_flow[channel] = take_late[channel] ? late_flow[channel] : wheel_flow_i[channel];
+      offer_word[channel] = take_late[channel] ? late_word[channel] : wheel_word_i[channel];
+      offer_o[channel] = offer_ok[channel] || late_busy_i[channel];
+    end
+  end
+
+  // smallest due among channels with credit, the lower channel on a tie
+  logic [NumChannels-1:0] candidate;
+  logic [NumChannels-1:0] winner;
+
+  always_comb begin
+    candidate = offer_ok & credit_ok_i;
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      winner[channel] = candidate[channel];
+      for (int other = 0; other < NumChannels; other++) begin
+        if (other < channel && candidate[other] && cycle_le(
+                offer_word[other].due, offer_word[channel].due
+            )) begin
+          winner[channel] = 1'b0;
+        end
+        if (other > channel && candidate[other] && cycle_lt(
+                offer_word[other].due, offer_word[channel].due
+            )) begin
+          winner[channel] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    choice_channel_o = '0;
+    choice_flow_o    = '0;
+    choice_word_o    = '0;
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      if (winner[channel]) begin
+        choice_channel_o = channel_t'(channel);
+        choice_flow_o    = offer_flow[channel];
+        choice_word_o    = offer_word[channel];
+      end
+    end
+  end
+
+  assign offer_valid_o = enable_i && (|winner);
+  assign choose_o      = offer_valid_o && ready_i;
+  assign pop_wheel_o   = choose_o ? (winner & ~take_late) : '0;
+  assign pop_late_o    = choose_o ? (winner & take_late) : '0;
+
+  // holding set update: movers leave, a new cell that stays takes a free entry
+  logic [HoldingEntries-1:0] free;
+  logic [HoldingEntries-1:0] insert;
+  logic new_stays;
+
+  assign new_stays = hold_i && !mover[NewItem];
+
+  always_comb begin
+    for (int index = 0; index < HoldingEntries; index++) begin
+      free[index] = !entry_valid_q[index] || mover[index];
+    end
+    insert = '0;
+    for (int index = HoldingEntries - 1; index >= 0; index--) begin
+      if (free[index]) begin
+        insert = '0;
+        insert[index] = new_stays;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q <= '0;
+    end else if (clear_i) begin
+      entry_valid_q <= '0;
+    end else begin
+      entry_valid_q <= (entry_valid_q & ~mover[HoldingEntries-1:0]) | insert;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int index = 0; index < HoldingEntries; index++) begin
+      if (insert[index]) begin
+        entry_q[index] <= item[NewItem];
+        for (int other = 0; other < HoldingEntries; other++) begin
+          older_q[index][other] <= 1'b0;
+          older_q[other][index] <= (other != index);
+        end
+      end
+    end
+  end
+
+  // the set never overflows, and a channel without a head never wins
+  `JTG_ASSERT(HoldingRoom, new_stays |-> |free)
+  `JTG_ASSERT(WinnerOneHot, $onehot0(winner))
+  `JTG_ASSERT(WinnerHasCredit, choose_o |-> |(winner & credit_ok_i))
+
+endmodule

@@ -1,0 +1,112 @@
+package jtg_sched_pkg;
+
+  import jtg_pkg::*;
+
+  // scanner lookahead: slot t is read in run cycle t - ScanLead
+  localparam int unsigned ScanLead = 6;
+  // at most one placement every two cycles, each leaving within six cycles
+  localparam int unsigned HoldingEntries = 4;
+  localparam int unsigned RangeSlots = FineSlots / FineRanges;
+  localparam int unsigned RangeSlotBits = $clog2(RangeSlots);
+  localparam int unsigned RangeBits = $clog2(FineRanges);
+  localparam int unsigned BlockBits = CycleBits - RangeSlotBits;
+  // flush waits for the formation pipeline to drain
+  localparam int unsigned FlushDrainCycles = 6;
+
+  typedef logic [BlockBits-1:0] block_t;
+
+  // cell fields the builder needs besides flow, channel and due
+  typedef struct packed {
+    tag_t      tag;
+    cell_len_t length;
+    seq_t      seq;
+  } cell_info_t;
+
+  typedef struct packed {
+    cycle_t     due;
+    cell_info_t info;
+  } cell_word_t;
+
+  typedef enum logic [1:0] {
+    RunIdle  = 2'd0,
+    RunPlace = 2'd1,
+    RunLive  = 2'd2,
+    RunFlush = 2'd3
+  } run_state_e;
+
+  // how the formation pipeline finds the ideal time of the cell it forms
+  typedef enum logic [1:0] {
+    FormNext   = 2'd0,
+    FormDrop   = 2'd1,
+    FormStart  = 2'd2,
+    FormEnable = 2'd3
+  } form_mode_e;
+
+  // transmit flow table entry, software part
+  typedef struct packed {
+    logic                   enable;
+    channel_t               channel;
+    logic [ProfileBits-1:0] profile;
+    tag_t                   tag;
+    seq_t                   initial_seq;
+    logic [17:0]            offset;
+    logic [31:0]            seed;
+  } flow_setup_t;
+
+  // transmit flow table entry, profile and sequence state
+  typedef struct packed {
+    logic        fresh;
+    seq_t        next_seq;
+    logic [15:0] burst_position;
+    gap_t        ramp_gap;
+    logic [31:0] xorshift;
+  } flow_state_t;
+
+  typedef struct packed {
+    flow_setup_t setup;
+    flow_state_t state;
+  } flow_word_t;
+
+  // ideal time of the linked cell and the gap that follows it
+  typedef struct packed {
+    ideal_t ideal;
+    gap_t   gap;
+    logic   paced;
+  } ideal_word_t;
+
+  function automatic cycle_t ideal_ceil(ideal_t ideal);
+    return ideal[IdealBits-1:FracBits] + cycle_t'(|ideal[FracBits-1:0]);
+  endfunction
+
+  function automatic cell_len_t clamp_length(cell_len_t length);
+    if (length < cell_len_t'(MinCellBytes)) return cell_len_t'(MinCellBytes);
+    if (length > cell_len_t'(MaxCellBytes)) return cell_len_t'(MaxCellBytes);
+    return {length[LenBits-1:2], 2'b00};
+  endfunction
+
+  function automatic logic [BeatCountBits-1:0] cell_beats(cell_len_t length);
+    return BeatCountBits'(length[LenBits-1:5]) + BeatCountBits'(|length[4:0]);
+  endfunction
+
+  function automatic logic [31:0] xorshift_step(logic [31:0] state);
+    logic [31:0] value;
+    value = state ^ (state << 13);
+    value = value ^ (value >> 17);
+    value = value ^ (value << 5);
+    return value;
+  endfunction
+
+  // signed comparison of run cycles, which are negative before n0
+  function automatic logic cycle_le(cycle_t a, cycle_t b);
+    return $signed(a) <= $signed(b);
+  endfunction
+
+  function automatic logic cycle_lt(cycle_t a, cycle_t b);
+    return $signed(a) < $signed(b);
+  endfunction
+
+  function automatic logic block_lt(block_t a, block_t b);
+    return $signed(a) < $signed(b);
+  endfunction
+
+endpackage
