@@ -338,8 +338,9 @@ the profile table active in that cycle and the flow's profile state.
        (``N = 0`` counts as 1)
    * - linear ramp
      - 2
-     - ``G_0 = A``, then ``G_{k+1} = G_k + STEP``, stopped at ``B`` in the direction of
-       ``STEP``, then held
+     - ``G_0 = A``, then ``G_{k+1} = min(G_k + STEP, B)`` for ``STEP >= 0`` and
+       ``max(G_k + STEP, B)`` for a negative ``STEP``, so a ramp that starts beyond
+       ``B`` goes to ``B`` at its second gap
    * - uniform random
      - 3
      - ``A + ((x_k[31:16] * B[39:24]) << 8)``, saturated at 2^40 - 1, where ``x_k``
@@ -351,7 +352,10 @@ the profile table active in that cycle and the flow's profile state.
        of cell ``k``
 
 The profile state (burst position, ramp gap, xorshift state) starts from the seed
-and ``A`` when the flow is placed at run start and when its entry is written.
+and ``A`` when the flow is placed at run start and when its entry is written. The
+xorshift state is advanced before it is used, so the first cell's gap uses the
+seed advanced once. Sequence numbers carry on from one run to the next. Writing a
+flow's entry sets its next sequence to the initial sequence.
 
 Emission rule
 ~~~~~~~~~~~~~
@@ -398,10 +402,13 @@ slip (32 bits each, saturating), read through the slip table.
 
 A write to the entry of a flow whose cell is in the scheduler changes its
 configuration at once. When that cell reaches the choice it is dropped without a
-credit (port counter ``TX_DROPPED``). If the flow is still enabled, its next cell
-is formed from the new configuration and its ideal time is the dropped cell's.
-Enabling a flow that has no cell in the scheduler places a first cell with
-``I_0 = c + 2 + start offset``, where ``c`` is the cycle the write is performed.
+credit (port counter ``TX_DROPPED``). The drop takes the place of a choice, so no
+cell is chosen in that cycle or the next. If the flow is still enabled, its next
+cell is formed from the new configuration and its ideal time is the dropped
+cell's. Enabling a flow that has no cell in the scheduler places a first cell with
+``I_0 = w + 2 + start offset``, where ``w`` is the cycle the write is performed. It is
+placed in cycle ``w + 3``, or ``w + 4`` when a cell was chosen in cycle ``w + 1``.
+Formations after cycle ``w`` use the new entry.
 
 Transmit timestamp
 ~~~~~~~~~~~~~~~~~~
@@ -444,13 +451,16 @@ counts consecutive starving cycles and is cleared by any cycle that is not. When
 timer reaches a nonzero ``STARVE_TIMEOUT``, ``ERR.CREDIT_STARVED`` is set, once per
 episode.
 
-Writing 1 to ``RESYNC`` of a port quiesces it. From the cycle after ``BVALID`` no cell
-is chosen on that port (phase ``STOP``). When its chosen and sending cells have left,
-the port waits ``DRAIN_TIME`` cycles (phase ``DRAIN``) in which returns still count,
-then loads every counter of the port with its initial value in one cycle (phase
-``LOAD``), clears its starvation timers, and chooses again from the next cycle. A
-return that would be applied in the load cycle is discarded. Cells due meanwhile
-wait and slip.
+Writing 1 to ``RESYNC`` of a port quiesces it. With ``BVALID`` first asserted in
+cycle ``b``, no cell is chosen on that port from cycle ``b + 1``. Phase ``STOP`` lasts
+from cycle ``b + 1`` up to and including the first cycle in which the port has no
+chosen cell waiting and no beat left to send, so it is one cycle long on an idle
+port. Phase ``DRAIN`` then lasts exactly ``DRAIN_TIME`` cycles, in which returns
+still count. In the single cycle of phase ``LOAD`` every counter of the port is
+loaded with its initial value and its starvation timers are cleared, and cells are
+chosen again from the next cycle. A return that would be applied in the load cycle
+is discarded. Cells due meanwhile wait and slip. A ``RESYNC`` write while the port
+is not idle in phase is ignored.
 
 Receive side
 ------------
@@ -608,7 +618,8 @@ Snapshot
 A snapshot fires in cycle ``p``. It holds every flow counter, histogram bin and
 port counter exactly as they are once every cell whose first beat was accepted
 before ``p`` has been counted and no later one. ``SNAP_BUSY`` is set from ``p`` until
-the copy is complete, at most 4,096 cycles later, and ``ERR.SNAP_DONE`` is then set.
+the copy is complete, at least 64 and at most 4,096 cycles later, and
+``ERR.SNAP_DONE`` is then set.
 A snapshot firing while ``SNAP_BUSY`` is set is refused with ``ERR.SNAP_REFUSED`` and
 the copy in progress continues. Snapshot tables are read through the indirect path.
 
