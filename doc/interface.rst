@@ -460,7 +460,7 @@ still count. In the single cycle of phase ``LOAD`` every counter of the port is
 loaded with its initial value and its starvation timers are cleared, and cells are
 chosen again from the next cycle. A return that would be applied in the load cycle
 is discarded. Cells due meanwhile wait and slip. A ``RESYNC`` write while the port
-is not idle in phase is ignored.
+is already resynchronizing is ignored.
 
 Receive side
 ------------
