@@ -25,7 +25,9 @@ module jtg_stats
     input  logic         [HistShiftBits-1:0] hist_shift_i,
     input  logic                             clear_i,
     output logic                             clear_busy_o,
+    input  logic                             snap_others_busy_i,
     output logic                             snap_busy_o,
+    output logic                             snap_copying_o,
     output logic                             snap_done_o,
     output logic                             snap_refused_o,
     // indirect tables
@@ -68,7 +70,7 @@ module jtg_stats
   assign rx_flags = rx_flags_t'(rx_event_i);
 
   // snapshot boundary
-  assign snap_accept = events_i.snapshot && !snap_busy_q;
+  assign snap_accept = events_i.snapshot && !snap_busy_q && !snap_others_busy_i;
   assign bound_reached = (busy_cycles_q >= BusyCountBits'(SettleCycles));
   assign update_post = snap_busy_q && (update_i.arrival_cycle >= boundary_q);
   assign rx_any = rx_flags.received || rx_flags.header_error || rx_flags.framing_error ||
@@ -96,7 +98,7 @@ module jtg_stats
       snap_refused_q  <= 1'b0;
     end else begin
       snap_done_q    <= copy_complete;
-      snap_refused_q <= events_i.snapshot && snap_busy_q;
+      snap_refused_q <= events_i.snapshot && (snap_busy_q || snap_others_busy_i);
       tx_pending_q   <= snap_accept;
       if (snap_accept) begin
         snap_busy_q     <= 1'b1;
@@ -126,6 +128,7 @@ module jtg_stats
   end
 
   assign snap_busy_o = snap_busy_q || events_i.snapshot;
+  assign snap_copying_o = snap_busy_q;
   assign snap_done_o = snap_done_q;
   assign snap_refused_o = snap_refused_q;
 

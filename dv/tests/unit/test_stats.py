@@ -177,6 +177,7 @@ class Bench:
         dut.hist_base_i.value = hist_base
         dut.hist_shift_i.value = hist_shift
         dut.clear_i.value = 0
+        dut.snap_others_busy_i.value = 0
         dut.table_req_i.value = 0
         # no rising edge before the inputs above are in place
         Clock(dut.clk_i, CLOCK_PS, unit="ps").start(start_high=False)
