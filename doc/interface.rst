@@ -842,8 +842,10 @@ Software writes ``TBL_INDEX`` and, for a write, the data words, then writes
 operation, at most 256 cycles later. A read leaves the entry in ``TBL_DATA``. The
 operation captures index and data when it starts, so later writes to those registers
 do not affect it. A command written while busy, an unknown table or an index out of
-range sets ``TBL_CMD.error`` and ``ERR.TABLE`` and does nothing. Words not listed
-read 0.
+range sets ``TBL_CMD.error`` and ``ERR.TABLE`` and does nothing. ``TBL_CMD.error``
+stays set until the next accepted command. A write to a read-only table (codes 4
+to 10) or to an active profile entry (index 64 to 127) completes without error
+and changes nothing. Words not listed read 0.
 
 .. list-table::
    :header-rows: 1
