@@ -450,7 +450,9 @@ module jtg_builder
   end
 
   assign desc_ready_o = !staged_valid_q;
-  assign idle_o = !staged_valid_q && !tx_valid_q;
+  // The port counts as idle from the cycle its last beat is accepted, so that
+  // a resynchronization leaves STOP in that cycle and not one cycle later.
+  assign idle_o = !staged_valid_q && (!tx_valid_q || (last_q && tx_tready_i));
   assign tx_tvalid_o = tx_valid_q;
   assign tx_tdata_o = presented;
   assign tx_tkeep_o = keep_q;
@@ -491,6 +493,7 @@ module jtg_builder
       load |-> desc_i.length >= cell_len_t'(MinCellBytes) && desc_i.length <= cell_len_t'(MaxCellBytes) && desc_i.length[1:0] == '0)
   `JTG_ASSERT(DescriptorKnown, desc_valid_i |-> !$isunknown(desc_i))
   `JTG_ASSERT(LaunchOnlyWhenStaged, launch |-> !load)
+  `JTG_ASSERT(SilentAfterIdle, idle_o |=> !tx_tvalid_o)
   `JTG_ASSERT_KNOWN(ControlKnown, {desc_ready_o, tx_tvalid_o, accept_valid_o, idle_o,
                                    tx_event_o.cell_valid})
 
