@@ -1,0 +1,198 @@
+Jasmine-TG test plan
+====================
+
+The design is checked against a transaction-level reference model that is
+written from the interface specification alone. The model predicts every
+transmitted cell to the cycle and byte, and every counter that software can
+read. The top-level testbench drives ``jtg_top`` with cocotb and pyuvm, runs the
+model over the inputs it actually drove, and compares the two.
+
+Reference model
+---------------
+
+The model lives in ``dv/model`` and imports nothing from cocotb, so it runs and is
+unit tested under plain pytest (``dv/test_model.py``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``cell.py``
+     - Header fields, the header check, the PRBS31 payload (NumPy) and the
+       CRC-32 trailer (``zlib``), beats and byte enables.
+   * - ``timebase.py``
+     - The accumulator, ``T(n)`` and ``E(n)``, increment writes, steps and the
+       firing cycle of programmed-time events.
+   * - ``emission.py``
+     - Flows, the five profile kinds in 48.24 arithmetic, wheel, holding and
+       late queues per channel, the choice, presentation under a ``tready``
+       pattern, credit counters, resynchronization, slips and starvation.
+   * - ``receive.py``
+     - Framing, the verifier classes, latency with epoch correction, the
+       sequence checker, flow statistics, histograms, port counters and
+       snapshots.
+   * - ``fabric.py``
+     - The fabric between transmitters and receivers: delay, drop, duplicate,
+       reorder within or beyond the window, misroute within the misdelivery
+       limit, bit errors, framing damage, and credit returns that can be held
+       back or lost.
+
+The transmit model runs in absolute cycles and takes the ``tready`` value of
+every cycle and every credit transfer exactly as the testbench drove them.
+Expected cells are therefore exact even when the fabric reacts to the design.
+
+Testbench
+---------
+
+The environment in ``dv/env`` samples every port once a cycle in the read-only
+phase and drives inputs right after the rising edge. Cycle numbers follow the
+specification, so cycle 0 starts one edge after ``rst_ni`` is first sampled
+high. The register port is driven by the AXI4-Lite master of cocotbext-axi.
+Register addresses, fields and table codes are parsed from ``sw/jtg_regs.h``,
+and the register map of the specification is used only while that file does
+not exist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Component
+     - Role
+   * - ``Bench``
+     - Clock, reset, cycle loop, ``tready`` patterns, receive and credit
+       drivers, transmit and receive monitors, cycle watchdog.
+   * - ``Registers``
+     - Register and table access by name. It records the cycle in which
+       ``BVALID`` was first asserted for every write and the cycle in which
+       every read was accepted, which the time base model needs.
+   * - ``Scoreboard``
+     - Comparison of cells, accept cycles, time stamps and table contents
+       against the model.
+   * - ``JtgTest``
+     - Base test. Every programming step is mirrored into the model.
+
+Every test has a cycle watchdog, so a hang fails. Seeds are fixed. A test reads
+the live tables only after every cell has been counted, that is at least 160
+cycles after the last beat.
+
+Checks made in every traffic test
+---------------------------------
+
+* Every first-beat accept cycle and every beat accept cycle equals the model.
+* Every transmitted cell equals the encoding of the model's cell, with the
+  time stamp ``T(a) + TX_CORR`` and the epoch ``E(a)`` of its accept cycle.
+* While a first beat waits for ``tready``, epoch and time stamp follow the time
+  base every cycle and no other bit changes. ``tvalid`` never falls before a
+  beat is accepted.
+* No cell is accepted before its due cycle.
+* Flow statistics, slip counters and port counters equal the model.
+* For every flow, cells sent equal in-order plus reordered arrivals plus lost
+  cells plus the zero bits in the window plus cells not yet arrived, using the
+  counters read from the design.
+* Every ``CREDIT_COUNT`` lies between 0 and ``CREDIT_INIT`` and equals the model
+  once traffic has stopped.
+
+Features and tests
+------------------
+
+Top-level tests are in ``dv/tests`` and run with ``NUM_PORTS = 2``,
+``FLOWS_PER_PORT = 256`` and ``WINDOW = 64``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Model unit tests
+     - Top-level test
+   * - Reset values, outputs low in reset, ``INIT_DONE`` and receiver
+       ``tready`` from cycle 1,024
+     -
+     - ``test_top_registers``
+   * - Register access, writable bits, ``SLVERR`` for undecoded addresses and
+       absent ports
+     - ``test_register_header_matches_register_map``
+     - ``test_top_registers``
+   * - ``TIME_LO`` and ``TIME_HI``, increment writes, steps and ``EPOCH``
+     - ``test_time_*``, ``test_event_fire_cycle``
+     - ``test_top_registers``, ``test_top_latency``
+   * - Tables after the sweep, flow entry round trip, bad commands, ``ERR``
+       write 1 to clear, ``IRQ_STATUS`` and ``irq_o``
+     -
+     - ``test_top_registers``
+   * - Cell format, header check, PRBS31 payload, CRC-32 trailer
+     - ``test_header_check_*``, ``test_prbs_*``, ``test_cell_layout``
+     - every traffic test
+   * - Constant rate at several rates and lengths, length clamping
+     - ``test_constant_rate_exact_cycles``, ``test_fractional_gap``
+     - ``test_top_constant_rate``
+   * - Back-to-back cells with zero slip
+     - ``test_back_to_back_*``
+     - ``test_top_back_to_back``
+   * - On/off, ramp, random and credit-paced profiles
+     - ``test_on_off_*``, ``test_ramp_*``, ``test_random_*``,
+       ``test_credit_paced_profile``
+     - ``test_top_profiles``, ``test_top_latency``
+   * - Choice order: due cycle, wheel before late queue, lower channel
+     - ``test_two_flows_same_due_order``, ``test_lower_channel_wins_tie``,
+       ``test_holding_and_late_queue_priority``
+     - ``test_top_constant_rate``, ``test_top_credits``
+   * - Slips under ``tready`` stalls and the slip table
+     - ``test_tready_stall_slips``
+     - ``test_top_latency``, ``test_top_profiles``
+   * - Credit recurrence, return delay, overflow, absent-port returns,
+       starvation
+     - ``test_credit_*``
+     - ``test_top_credits``
+   * - Verifier classes, CRC status, payload bit errors
+     - ``test_error_classes``, ``test_framer_overlong_discards_rest``
+     - ``test_top_classes``
+   * - Sequence checker classes and lost counting
+     - ``test_sequence_classes_and_lost``, ``test_lost_bits_shifted_out``,
+       ``test_conservation_invariant``
+     - ``test_top_classes``
+   * - Misdelivery within the limit
+     - ``test_misdelivered_counts_at_arrival_and_bank``
+     - ``test_top_classes``
+   * - Latency with corrections and epoch correction, stale cells, histograms
+     - ``test_latency_epoch_correction``, ``test_stale_epoch_and_clamp``,
+       ``test_histogram_bins``
+     - ``test_top_latency``
+   * - Snapshot contents, ``SNAP_DONE`` and ``SNAP_REFUSED``
+     - ``test_snapshot_before_cycle``
+     - ``test_top_snapshot``
+   * - Stop, flush and ``RUNNING``
+     - ``test_stop_chooses_nothing_after``
+     - every traffic test
+   * - Flow entry write during a run
+     - ``test_flow_write_drops_cell``
+     -
+   * - Resynchronization
+     - ``test_resync_reloads_counters``
+     - ``test_top_profiles``
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Where it is checked
+   * - Sequence wrap inside the window
+     - The main flow of ``test_top_classes`` starts at 0xFFFF_FFF0, and one of
+       its cells is held back across the wrap so that it arrives reordered.
+       ``test_sequence_wrap_inside_window`` covers the checker alone.
+   * - A duplicate of a cell already declared lost
+     - In ``test_top_classes`` a cell and its copy are both held until more
+       than ``WINDOW`` later cells have passed, so both are beyond the window.
+       ``test_duplicate_of_lost_is_beyond`` covers the checker alone.
+   * - A misdelivered cell between back-to-back cells of one flow
+     - In ``test_top_classes`` a flow on port 1 sends bursts of 24 back-to-back
+       cells while cells of bank 0 are misrouted to port 1.
+   * - A snapshot falling between a flow's read and write
+     - ``test_top_snapshot`` fires a snapshot while one flow receives a cell
+       every other cycle, so its counters are being updated in the snapshot
+       cycle. A second snapshot fires during the copy and must be refused.
+   * - A whole port's flows due in one slot while their channel has no credit
+     - In ``test_top_credits`` 32 flows on channel 2 fall due in the same cycle
+       with four credits, and again while every return is held back.

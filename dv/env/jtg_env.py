@@ -1,0 +1,279 @@
+import logging
+
+import cocotb
+from pyuvm import ConfigDB, uvm_env, uvm_test
+
+from dv.model.emission import Emitter, FlowConfig, NUM_CHANNELS, Profile
+from dv.model.fabric import Fabric, FabricSettings
+from dv.model.receive import Analyzer, HIST_BINS, NUM_PORT_COUNTERS
+from dv.model.timebase import TimeBase
+
+from .bench import Bench, CycleWatchdog, INIT_CYCLES, value_of
+from .registers import Registers
+from .regmap import RegisterMap
+from .scoreboard import Scoreboard
+
+SETTLE_CYCLES = 200
+
+
+def design_parameters(dut):
+    """NUM_PORTS from the port width, the others from the top's parameters."""
+    num_ports = len(dut.tx_tvalid_o)
+    found = {}
+    for name in ("FLOWS_PER_PORT", "WINDOW"):
+        try:
+            found[name] = value_of(getattr(dut, name))
+        except AttributeError:
+            found[name] = None
+    return num_ports, found["FLOWS_PER_PORT"], found["WINDOW"]
+
+
+class JtgEnv(uvm_env):
+    """Bench, fabric, register layer, reference model and scoreboard."""
+
+    def build_phase(self):
+        self.dut = cocotb.top
+        self.num_ports, self.flows_per_port, self.window = design_parameters(self.dut)
+        self.seed = ConfigDB().get(self, "", "SEED") if ConfigDB().exists(self, "", "SEED") else 1
+        settings = ConfigDB().get(self, "", "FABRIC") if ConfigDB().exists(self, "", "FABRIC") else FabricSettings()
+        self.fabric = Fabric(self.num_ports, self.window or 64, seed=self.seed, settings=settings)
+        self.bench = Bench(self.dut, self.num_ports, self.flows_per_port or 1, self.fabric)
+        self.scoreboard = Scoreboard("scoreboard", self)
+        self.regs = Registers(self.bench, RegisterMap.load())
+        logging.getLogger(f"cocotb.{self.dut._name}.s_axil").setLevel(logging.WARNING)
+        self.log = logging.getLogger("cocotb.env")
+
+    async def bring_up(self, cycle_limit: int):
+        self.regs.on_error = self.scoreboard.error
+        self.bench.cycle_limit = cycle_limit
+        await self.bench.start()
+        if self.flows_per_port is None or self.window is None:
+            params = await self.regs.read("PARAMS")
+            self.flows_per_port = self.flows_per_port or (params >> 8) & 0xFFFF
+            self.window = self.window or params >> 24
+            self.bench.flows_per_port = self.flows_per_port
+            self.fabric.window = self.window
+        self.timebase = TimeBase()
+        self.emitter = Emitter(self.num_ports, self.flows_per_port)
+        self.emitter.tready = lambda port, cycle: (self.bench.tready_trace.get(cycle, 0) >> port) & 1
+        self.analyzer = Analyzer(self.num_ports, self.flows_per_port, self.window, self.timebase)
+        self.tx_corr = [0] * self.num_ports
+        self.sent_flows = set()
+
+
+class JtgTest(uvm_test):
+    """Base of the top-level tests: bring-up, programming through the model, and the checks."""
+
+    CYCLE_LIMIT = 40_000
+    FABRIC = FabricSettings()
+    SEED = 1
+
+    def build_phase(self):
+        ConfigDB().set(None, "*", "FABRIC", self.FABRIC)
+        ConfigDB().set(None, "*", "SEED", self.SEED)
+        self.env = JtgEnv("env", self)
+
+    async def run_phase(self):
+        self.raise_objection()
+        env = self.env
+        try:
+            await env.bring_up(self.CYCLE_LIMIT)
+            self.regs = env.regs
+            self.bench = env.bench
+            self.scoreboard = env.scoreboard
+            await self.scenario()
+        except CycleWatchdog as failure:
+            self.env.scoreboard.error(str(failure))
+        except Exception as failure:
+            self.env.scoreboard.error(f"{type(failure).__name__}: {failure}")
+            raise
+        finally:
+            self.drop_objection()
+
+    def check_phase(self):
+        errors = self.env.scoreboard.errors
+        for note in self.env.scoreboard.notes:
+            self.logger.info(note)
+        assert not errors, f"{len(errors)} mismatches, first: {errors[0]}"
+
+    async def scenario(self):
+        raise NotImplementedError
+
+    # shortcuts
+    @property
+    def model(self):
+        return self.env.emitter
+
+    @property
+    def cycle(self):
+        return self.bench.cycle
+
+    async def wait_init(self):
+        await self.bench.wait_cycle(INIT_CYCLES + 8)
+        status = await self.regs.status()
+        self.scoreboard.expect(status & self.regs.map.mask("STATUS", "INIT_DONE"), "STATUS.INIT_DONE clear after the sweep")
+
+    # programming, mirrored into the model
+    async def write_profile(self, index: int, profile: Profile):
+        await self.regs.table_write("PROFILE", index, profile.to_words()[:8])
+        self.model.write_profile(index, profile)
+
+    async def apply_profiles(self, time: int = 0):
+        await self.regs.write64("APPLY_TIME_LO", time)
+        bvalid = await self.regs.control("ARM_APPLY")
+        fire = self.env.timebase.fire_cycle(bvalid, time)
+        self.model.schedule_apply(fire)
+        await self.bench.wait_cycle(fire + 1)
+        await self.regs.wait_status_clear("APPLY_BUSY")
+        return fire
+
+    async def write_flow(self, flow: int, config: FlowConfig):
+        await self.regs.table_write("TX_FLOW", flow, config.to_words()[:4])
+        self.model.write_flow(flow, config)
+
+    async def write_rx_flow(self, flow: int, next_seq: int):
+        await self.regs.table_write("RX_FLOW", flow, [next_seq])
+        self.env.analyzer.write_rx_flow(flow, next_seq)
+
+    async def set_credit(self, port: int, channel: int, value: int):
+        await self.regs.write("CREDIT_INIT", value, port=port, channel=channel)
+        self.model.credit_init[port][channel] = value
+
+    async def set_starve_timeout(self, port: int, channel: int, value: int):
+        await self.regs.write("STARVE_TIMEOUT", value, port=port, channel=channel)
+        self.model.starve_timeout[port][channel] = value
+
+    async def set_tx_corr(self, port: int, value: int):
+        await self.regs.write64("TX_CORR_LO", value & ((1 << 64) - 1), port=port)
+        self.env.tx_corr[port] = value
+
+    async def set_rx_corr(self, port: int, value: int):
+        await self.regs.write64("RX_CORR_LO", value & ((1 << 64) - 1), port=port)
+        self.env.analyzer.rx_corr[port] = value
+
+    async def set_histogram(self, port: int, base: int, shift: int):
+        await self.regs.write64("HIST_BASE_LO", base, port=port)
+        await self.regs.write("HIST_SHIFT", shift, port=port)
+        self.env.analyzer.hist_base[port] = base
+        self.env.analyzer.hist_shift[port] = shift
+
+    async def start_run(self, lead: int = 300):
+        """Arms the start for lead cycles ahead; returns the model's first run cycle n0."""
+        time = self.env.timebase.time(self.cycle + lead)
+        await self.regs.write64("START_TIME_LO", time)
+        bvalid = await self.regs.control("ARM_START")
+        fire = self.env.timebase.fire_cycle(bvalid, time)
+        self.model.schedule_start(fire)
+        self.start_fire = fire
+        self.n0 = fire + self.env.flows_per_port + 16
+        return self.n0
+
+    async def stop_run(self, at_cycle: int):
+        time = self.env.timebase.time(at_cycle)
+        await self.regs.write64("STOP_TIME_LO", time)
+        bvalid = await self.regs.control("ARM_STOP")
+        fire = self.env.timebase.fire_cycle(bvalid, time)
+        self.model.schedule_stop(fire)
+        self.stop_fire = fire
+        return fire
+
+    async def step_time(self, value: int):
+        await self.regs.write64("STEP_LO", value & ((1 << 64) - 1))
+        bvalid = await self.regs.control("APPLY_STEP")
+        self.env.timebase.write_step(bvalid, value)
+        return bvalid
+
+    async def set_inc(self, value: int):
+        await self.regs.write("INC_FRAC", value & 0xFFFF_FFFF)
+        bvalid = await self.regs.write("INC_INT", value >> 32)
+        self.env.timebase.write_inc(bvalid, value)
+        return bvalid
+
+    async def drain(self, stop_at: int = None, quiet: int = SETTLE_CYCLES):
+        """Stops the run, flushes the fabric and waits until every counter has settled."""
+        if stop_at is not None:
+            await self.stop_run(stop_at)
+            await self.bench.wait_cycle(self.stop_fire + 1)
+            await self.regs.wait_status_clear("RUNNING", limit=self.env.flows_per_port + 4000)
+        self.env.fabric.flush(self.cycle)
+        while not (self.bench.rx.idle() and self.bench.credit.idle()):
+            await self.bench.wait_cycles(16)
+        await self.bench.wait_cycles(quiet)
+        self.end_cycle = self.cycle
+
+    async def setup_flows(self, flows, credit: int = 64, channels=range(8)):
+        """Flow entries, their receive flows at the first sequence, and credit on every port and channel."""
+        for port in range(self.env.num_ports):
+            for channel in channels:
+                await self.set_credit(port, channel, credit)
+        for flow, config in flows.items():
+            await self.write_flow(flow, config)
+            if config.initial_seq:
+                await self.write_rx_flow(config.tag, config.initial_seq)
+
+    # model replay
+    def replay(self):
+        """Runs the transmit model over the inputs the bench drove and the receive model over the arrivals."""
+        emitter = self.model
+        for cycle, port, channel, count in self.bench.credit.transfers:
+            emitter.add_return(cycle, port, channel, count)
+        emitter.run_until(self.end_cycle)
+        self.env.analyzer.process(self.bench.arrivals())
+        self.env.analyzer.add_transmit(emitter)
+
+    # checks
+    def check_transmit(self):
+        env = self.env
+        self.scoreboard.check_transmit(self.model, self.bench.tx.cells, env.timebase, env.tx_corr, self.bench.tx.first_beats)
+        self.scoreboard.check_not_early(self.model, self.bench.tx.cells)
+        for cycle, port, text in self.bench.tx.protocol_errors[:5]:
+            self.scoreboard.error(f"port {port} cycle {cycle}: {text}")
+        for when, name in self.bench.reset_low_outputs[:5]:
+            self.scoreboard.error(f"{name} high {when}")
+
+    def sent_by_tag(self):
+        counts = {}
+        for port_cells in self.bench.tx.cells:
+            for record in port_cells:
+                tag = int.from_bytes(record["data"][0:2], "little")
+                counts[tag] = counts.get(tag, 0) + 1
+        return counts
+
+    async def check_flows(self, flows, conservation: bool = True):
+        """Statistics of each flow's receive tag, its slip counters and the conservation of cells."""
+        analyzer = self.env.analyzer
+        sent = self.sent_by_tag()
+        for flow in flows:
+            tag = self.model.flows[flow].config.tag
+            words = await self.regs.table_read("STATS_LIVE", tag)
+            self.scoreboard.check_flow_stats(tag, words, analyzer)
+            slip = await self.regs.table_read("SLIP", flow, 4)
+            self.scoreboard.check_slips(flow, slip, self.model)
+            if conservation:
+                rx_words = await self.regs.table_read("RX_FLOW", tag, 5)
+                self.scoreboard.check_conservation(tag, sent.get(tag, 0), analyzer.initial_sequence.get(tag, 0),
+                                                   words, rx_words, self.env.window)
+
+    async def check_ports(self, table: str = "PORT_LIVE", analyzer=None):
+        analyzer = analyzer or self.env.analyzer
+        for port in range(self.env.num_ports):
+            for ident in range(NUM_PORT_COUNTERS):
+                words = await self.regs.table_read(table, 16 * port + ident, 2)
+                self.scoreboard.check_port_counter(port, ident, words[0] | (words[1] << 32), analyzer,
+                                                   "live" if table == "PORT_LIVE" else "snapshot")
+
+    async def check_histograms(self, table: str = "HIST_LIVE", analyzer=None, ports=None):
+        analyzer = analyzer or self.env.analyzer
+        for port in ports if ports is not None else range(self.env.num_ports):
+            counts = []
+            for index in range(HIST_BINS):
+                counts.append((await self.regs.table_read(table, HIST_BINS * port + index, 1))[0])
+            self.scoreboard.check_histogram(port, counts, analyzer, "live" if table == "HIST_LIVE" else "snapshot")
+
+    async def check_credit_counts(self, exact: bool = False):
+        for port in range(self.env.num_ports):
+            model = self.model.credits_at(self.cycle, port)
+            for channel in range(NUM_CHANNELS):
+                value = await self.regs.read("CREDIT_COUNT", port=port, channel=channel)
+                self.scoreboard.check_credit(port, channel, value & 0xFFF, self.model.credit_init[port][channel],
+                                             model[channel] if exact else None)

@@ -1,0 +1,212 @@
+import random
+
+import pyuvm
+
+from dv.env.jtg_env import JtgTest
+from dv.env.rx_support import (
+    Injector, check_errors, check_every_cell_classified, check_port_counters, check_receive_flows,
+    misdelivery_peaks, read_port_counters, sequence_add,
+)
+from dv.model.fabric import MISDELIVERY_LIMIT
+from dv.model.receive import BEYOND, DUPLICATE, IN_ORDER, REORDERED
+
+PARAMETER_SETS = [
+    dict(NUM_PORTS=2, FLOWS_PER_PORT=64, WINDOW=32),
+    dict(NUM_PORTS=2, FLOWS_PER_PORT=256, WINDOW=64),
+    dict(NUM_PORTS=4, FLOWS_PER_PORT=256, WINDOW=128),
+]
+TIMEOUT_S = 900
+
+LENGTHS = (64, 96, 128, 192, 256)
+
+
+class Script:
+    """Injected cells with the class the specification gives each of them."""
+
+    def __init__(self, injector, generator):
+        self.injector = injector
+        self.random = generator
+        self.expected = {}
+        self.initial = {}
+        self.last = {}
+        self.lost = {}
+
+    def flow(self, tag: int, initial: int, lost: int) -> None:
+        self.initial[tag] = initial
+        self.last[tag] = 0
+        self.lost[tag] = lost
+
+    def put(self, port, cycle, tag, offset, klass, length=64) -> int:
+        seq = sequence_add(self.initial[tag], offset)
+        end = self.injector.cell(port, cycle, tag, seq, length)
+        self.expected.setdefault(tag, []).append((cycle, port, seq, klass))
+        self.last[tag] = max(self.last[tag], offset)
+        return end
+
+    def stream(self, port, cycle, tag, items, gap=0, lengths=LENGTHS) -> int:
+        for offset, klass in items:
+            cycle = self.put(port, cycle, tag, offset, klass, self.random.choice(lengths)) + gap
+        return cycle
+
+    def sent(self):
+        return {tag: last + 1 for tag, last in self.last.items()}
+
+
+@pyuvm.test()
+class SequenceCorners(JtgTest):
+    """Wrap inside the window, both window edges, late copies of lost cells and misdelivery between back-to-back cells."""
+
+    CYCLE_LIMIT = 60_000
+    SEED = 41
+
+    async def scenario(self):
+        env = self.env
+        ports = env.num_ports
+        per_port = env.flows_per_port
+        window = env.window
+        generator = random.Random(self.SEED)
+        await self.wait_init()
+        for port in range(ports):
+            await self.set_histogram(port, 0, 19 + port % 2)
+        await self.set_rx_corr(0, -1234)
+
+        self.injector = Injector(self.bench, env.timebase, per_port, seed=self.SEED)
+        script = self.script = Script(self.injector, generator)
+        tag_wrap = 5
+        tag_jump = per_port + 6
+        tag_edge = (ports - 1) * per_port + 17
+        tag_home = per_port + 40
+        tag_visitor = 41
+        tag_split = 60
+        tag_lower = per_port + 50
+        script.flow(tag_wrap, 0xFFFF_FFF0, 1)
+        script.flow(tag_jump, 0xFFFF_FFFC, 8)
+        script.flow(tag_edge, 1000, 2 * window + 2)
+        script.flow(tag_home, 0, 0)
+        script.flow(tag_visitor, 0, 0)
+        script.flow(tag_split, 0, 0)
+        script.flow(tag_lower, 0, 0)
+        for tag in (tag_wrap, tag_jump, tag_edge):
+            await self.write_rx_flow(tag, script.initial[tag])
+
+        start = self.cycle + 40
+        # reordered and duplicate across the wrap, then offset 2 arrives twice after it was declared lost
+        items = [(0, IN_ORDER), (1, IN_ORDER)] + [(offset, IN_ORDER) for offset in range(3, 14)]
+        items += [(15, IN_ORDER), (16, IN_ORDER), (17, IN_ORDER), (18, IN_ORDER), (14, REORDERED), (15, DUPLICATE)]
+        items += [(offset, IN_ORDER) for offset in range(19, window + 5)]
+        items += [(2, BEYOND), (2, BEYOND)]
+        end_wrap = script.stream(0, start, tag_wrap, items)
+
+        # a jump across the wrap, then a skip of more than a window
+        items = [(0, IN_ORDER), (1, IN_ORDER), (9, IN_ORDER), (3, REORDERED), (6, REORDERED), (9, DUPLICATE),
+                 (window + 12, IN_ORDER)]
+        end_jump = script.stream(1, start, tag_jump, items)
+
+        # d = -WINDOW is reordered, d = -WINDOW - 1 is beyond, then skips of WINDOW - 1, WINDOW and WINDOW + 1
+        items = [(offset, IN_ORDER) for offset in range(4)]
+        items += [(offset, IN_ORDER) for offset in range(5, window + 4)] + [(4, REORDERED)]
+        items += [(offset, IN_ORDER) for offset in range(window + 5, 2 * window + 5)] + [(window + 4, BEYOND)]
+        jump = 2 * window + 5
+        items += [(jump + window - 1, IN_ORDER), (jump + 2 * window, IN_ORDER), (jump + 3 * window + 2, IN_ORDER)]
+        items += [(0, BEYOND)]
+        edge_port = ports - 1
+        end_edge = script.stream(edge_port, end_jump if edge_port == 1 else start, tag_edge, items)
+
+        # background on the other ports
+        for port in range(2, ports - 1):
+            background = port * per_port + 30
+            script.flow(background, 0, 0)
+            script.stream(port, start, background, [(offset, IN_ORDER) for offset in range(window + 40)], gap=2)
+
+        cycle = max(end_wrap, end_edge, *script.injector.free) + 8
+        cycle = self.back_to_back_with_visitor(cycle, tag_home, tag_visitor)
+        cycle = self.split_across_ports(cycle + 8, tag_split)
+        self.lower_port_first(cycle + 8, tag_lower)
+        self.sent = script.sent()
+
+        await self.drain()
+        self.replay()
+        await self.check_everything()
+
+    def back_to_back_with_visitor(self, start, tag_home, tag_visitor):
+        """Port 1 carries back-to-back cells of its own flow with cells of a bank 0 flow between them.
+
+        Port 0 sends the bank 0 flow in the cycles left free, so that flow is back to back across both ports.
+        """
+        script = self.script
+        home = 0
+        visitor = 0
+        for slot in range(12):
+            cycle = start + 2 * slot
+            if slot % 4 == 3:
+                script.put(1, cycle, tag_visitor, visitor, IN_ORDER)
+            else:
+                script.put(1, cycle, tag_home, home, IN_ORDER)
+                script.put(0, cycle, tag_visitor, visitor, IN_ORDER)
+                home += 1
+            visitor += 1
+        return start + 24
+
+    def split_across_ports(self, t, tag):
+        """One bank 0 flow arrives on every port, some of its cells in the same cycle."""
+        script = self.script
+        put = script.put
+        put(0, t, tag, 0, IN_ORDER)
+        put(0, t + 2, tag, 1, IN_ORDER)
+        put(1, t + 3, tag, 2, IN_ORDER)
+        put(0, t + 4, tag, 3, IN_ORDER)
+        put(0, t + 6, tag, 6, IN_ORDER)
+        put(1, t + 6, tag, 5, REORDERED)
+        put(0, t + 8, tag, 7, IN_ORDER)
+        put(1, t + 8, tag, 4, REORDERED)
+        put(0, t + 10, tag, 9, IN_ORDER)
+        put(1, t + 10, tag, 8, REORDERED)
+        put(0, t + 12, tag, 10, IN_ORDER)
+        put(1, t + 12, tag, 11, IN_ORDER)
+        if self.env.num_ports > 2:
+            put(0, t + 14, tag, 14, IN_ORDER)
+            put(2, t + 14, tag, 13, REORDERED)
+            put(3, t + 14, tag, 12, REORDERED)
+            put(0, t + 16, tag, 15, IN_ORDER)
+            put(2, t + 16, tag, 16, IN_ORDER)
+            put(3, t + 16, tag, 17, IN_ORDER)
+        return t + 18
+
+    def lower_port_first(self, t, tag):
+        """A bank 1 flow misdelivered to port 0 in the cycles its own cells reach port 1."""
+        put = self.script.put
+        put(1, t, tag, 0, IN_ORDER)
+        put(1, t + 2, tag, 2, IN_ORDER)
+        put(0, t + 2, tag, 1, IN_ORDER)
+        put(1, t + 4, tag, 3, REORDERED)
+        put(0, t + 4, tag, 4, IN_ORDER)
+        return t + 6
+
+    def check_model(self):
+        """The model agrees with the classes written down from the specification."""
+        analyzer = self.env.analyzer
+        board = self.scoreboard
+        for tag, planned in self.script.expected.items():
+            want = [(seq, klass) for _, _, seq, klass in sorted(planned)]
+            got = [(verdict.seq, verdict.klass) for verdict in analyzer.verdicts if verdict.flow == tag]
+            if got != want:
+                first = next((index for index, pair in enumerate(zip(got, want)) if pair[0] != pair[1]),
+                             min(len(got), len(want)))
+                board.error(f"model classes of flow {tag} differ from the written ones at arrival {first}:"
+                            f" model {got[first:first + 3]}, written {want[first:first + 3]}")
+            lost = analyzer.stats[tag].lost
+            board.expect(lost == self.script.lost[tag], f"model lost of flow {tag}: {lost}, written {self.script.lost[tag]}")
+
+    async def check_everything(self):
+        env = self.env
+        board = self.scoreboard
+        self.injector.check_schedule(board)
+        peaks = misdelivery_peaks(self.bench.arrivals(), env.num_ports, env.flows_per_port)
+        board.expect(max(peaks) <= MISDELIVERY_LIMIT, f"stimulus breaks the misdelivery limit: {peaks}")
+        self.check_model()
+        await check_receive_flows(self, sorted(self.sent), self.sent)
+        values = await read_port_counters(self.regs, env.num_ports)
+        check_port_counters(board, values, env.analyzer)
+        check_every_cell_classified(board, values)
+        await self.check_histograms()
+        await check_errors(self)
