@@ -19,8 +19,13 @@ SOURCES = [
     "rtl/check/jtg_checker.sv",
     "rtl/check/jtg_slowpath.sv",
     "dv/tests/unit/jtg_checker_harness.sv",
+    "formal/jtg_fifo_props.sv",
+    "formal/jtg_checker_queue_props.sv",
+    "formal/jtg_slowpath_props.sv",
+    "formal/jtg_checker_window_props.sv",
+    "formal/jtg_checker_window_bind.sv",
 ]
-INCLUDES = ["rtl"]
+INCLUDES = ["rtl", "formal"]
 PARAMETER_SETS = [
     dict(NUM_PORTS=8, FLOWS_PER_PORT=64, WINDOW=64),
     dict(NUM_PORTS=4, FLOWS_PER_PORT=64, WINDOW=32),

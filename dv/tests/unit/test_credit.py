@@ -7,7 +7,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 TOPLEVEL = "jtg_credit_harness"
-SOURCES = ["dv/tests/unit/jtg_credit_harness.sv"]
+SOURCES = ["dv/tests/unit/jtg_credit_harness.sv", "formal/jtg_credit_port_props.sv"]
+INCLUDES = ["formal"]
 PARAMETER_SETS = [dict(NUM_PORTS=2), dict(NUM_PORTS=8)]
 
 CLOCK_PS = 2604

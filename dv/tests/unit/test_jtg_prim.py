@@ -1,6 +1,7 @@
 """jtg_fifo and jtg_ram_1r1w against Python models, behavioural RAMs."""
 
 import collections
+import os
 import random
 
 import cocotb
@@ -8,7 +9,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 
 TOPLEVEL = "jtg_prim_harness"
-SOURCES = ["dv/tests/unit/jtg_prim_harness.sv"]
+SOURCES = ["dv/tests/unit/jtg_prim_harness.sv", "formal/jtg_fifo_props.sv"]
+INCLUDES = ["formal"]
 
 CLOCK_PS = 2604
 FIFO_DEPTHS = (5, 8)
@@ -20,7 +22,9 @@ CYCLES = 3000
 
 
 def four_state() -> bool:
-    return "verilator" not in cocotb.SIM_NAME.lower()
+    # a random two-state start turns the whole harness two-state
+    two_state = os.environ.get("JTG_TWO_STATE", "0") != "0"
+    return "verilator" not in cocotb.SIM_NAME.lower() and not two_state
 
 
 async def start(dut):
