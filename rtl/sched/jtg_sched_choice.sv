@@ -122,10 +122,44 @@ module jtg_sched_choice
     end
   end
 
+  // every due of the cycle compared once, in parallel
+  // The offers and the winner are then picked from these bits, so the choice
+  // has one compare level instead of the three of mover, late head and channel.
+  localparam int unsigned WheelItem = 0;
+  localparam int unsigned LateItem = NumChannels;
+  localparam int unsigned HoldItem = 2 * NumChannels;
+  localparam int unsigned AllItems = 2 * NumChannels + Items;
+
+  cycle_t [AllItems-1:0] due_of;
+  logic [AllItems-1:0][AllItems-1:0] earlier;
+
+  always_comb begin
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      due_of[WheelItem+channel] = wheel_word_i[channel].due;
+      due_of[LateItem+channel]  = late_word_i[channel].due;
+    end
+    for (int index = 0; index < Items; index++) begin
+      due_of[HoldItem+index] = item[index].word.due;
+    end
+  end
+
+  always_comb begin
+    earlier = '0;
+    for (int first = 0; first < AllItems; first++) begin
+      for (int second = first + 1; second < AllItems; second++) begin
+        earlier[first][second] = cycle_lt(due_of[first], due_of[second]);
+        earlier[second][first] = cycle_lt(due_of[second], due_of[first]);
+      end
+    end
+  end
+
   // channel offers: the wheel head when due by the horizon, else the late head
   logic [NumChannels-1:0] wheel_ok;
   logic [NumChannels-1:0] late_ok;
+  logic [NumChannels-1:0] late_first;
   logic [NumChannels-1:0] take_late;
+  logic [NumChannels-1:0][Items-1:0] mover_of;
+  logic [NumChannels-1:0][AllItems-1:0] pick;
   logic [NumChannels-1:0][FlowBits-1:0] late_flow;
   cell_word_t [NumChannels-1:0] late_word;
   logic [NumChannels-1:0] offer_ok;
@@ -134,24 +168,56 @@ module jtg_sched_choice
 
   always_comb begin
     for (int channel = 0; channel < NumChannels; channel++) begin
+      for (int index = 0; index < Items; index++) begin
+        mover_of[channel][index] = mover[index] && item[index].channel == channel_t'(channel);
+      end
       wheel_ok[channel] = wheel_valid_i[channel] && cycle_le(wheel_word_i[channel].due, horizon);
       if (late_busy_i[channel]) begin
-        late_ok[channel]   = late_valid_i[channel];
-        late_flow[channel] = late_flow_i[channel];
-        late_word[channel] = late_word_i[channel];
+        late_ok[channel]    = late_valid_i[channel];
+        late_first[channel] = earlier[LateItem+channel][WheelItem+channel];
+        late_flow[channel]  = late_flow_i[channel];
+        late_word[channel]  = late_word_i[channel];
       end else begin
-        late_ok[channel]   = move_o[channel];
+        late_ok[channel]    = move_o[channel];
+        late_first[channel] = 1'b0;
+        for (int index = 0; index < Items; index++) begin
+          if (mover_of[channel][index] && earlier[HoldItem+index][WheelItem+channel]) begin
+            late_first[channel] = 1'b1;
+          end
+        end
         late_flow[channel] = move_flow_o[channel];
         late_word[channel] = move_word_o[channel];
       end
-      take_late[channel] = late_ok[channel] &&
-          (!wheel_ok[channel] || cycle_lt(late_word[channel].due, wheel_word_i[channel].due));
+      take_late[channel] = late_ok[channel] && (!wheel_ok[channel] || late_first[channel]);
       offer_ok[channel] = wheel_ok[channel] || late_ok[channel];
       offer_flow[channel] = take_late[channel] ? late_flow[channel] : wheel_flow_i[channel];
       offer_word[channel] = take_late[channel] ? late_word[channel] : wheel_word_i[channel];
       offer_o[channel] = offer_ok[channel] || late_busy_i[channel];
+
+      // the item behind the offer, one-hot
+      pick[channel] = '0;
+      pick[channel][WheelItem+channel] = !take_late[channel];
+      pick[channel][LateItem+channel] = take_late[channel] && late_busy_i[channel];
+      for (int index = 0; index < Items; index++) begin
+        pick[channel][HoldItem+index] = take_late[channel] && !late_busy_i[channel] &&
+            mover_of[channel][index];
+      end
     end
   end
+
+  // offer of one channel before that of another, from the picked items
+  function automatic logic offer_before(logic [AllItems-1:0] first_pick,
+                                        logic [AllItems-1:0] second_pick,
+                                        logic [AllItems-1:0][AllItems-1:0] order);
+    logic ahead;
+    ahead = 1'b0;
+    for (int first = 0; first < AllItems; first++) begin
+      for (int second = 0; second < AllItems; second++) begin
+        if (first_pick[first] && second_pick[second] && order[first][second]) ahead = 1'b1;
+      end
+    end
+    return ahead;
+  endfunction
 
   // smallest due among channels with credit, the lower channel on a tie
   logic [NumChannels-1:0] candidate;
@@ -162,13 +228,13 @@ module jtg_sched_choice
     for (int channel = 0; channel < NumChannels; channel++) begin
       winner[channel] = candidate[channel];
       for (int other = 0; other < NumChannels; other++) begin
-        if (other < channel && candidate[other] && cycle_le(
-                offer_word[other].due, offer_word[channel].due
+        if (other < channel && candidate[other] && !offer_before(
+                pick[channel], pick[other], earlier
             )) begin
           winner[channel] = 1'b0;
         end
-        if (other > channel && candidate[other] && cycle_lt(
-                offer_word[other].due, offer_word[channel].due
+        if (other > channel && candidate[other] && offer_before(
+                pick[other], pick[channel], earlier
             )) begin
           winner[channel] = 1'b0;
         end

@@ -50,11 +50,10 @@ module jtg_sched_form
   function automatic gap_t ramp_next(gap_t gap, gap_t step, gap_t limit);
     logic [GapBits:0] sum;
     sum = {1'b0, gap} + {step[GapBits-1], step};
+    // the top bit of the sum is a carry for a rising ramp and a borrow for a falling one
     if (!step[GapBits-1]) begin
-      if (gap >= limit) return gap;
       return (sum[GapBits] || sum[GapBits-1:0] > limit) ? limit : sum[GapBits-1:0];
     end
-    if (gap <= limit) return gap;
     return (sum[GapBits] || sum[GapBits-1:0] < limit) ? limit : sum[GapBits-1:0];
   endfunction
 

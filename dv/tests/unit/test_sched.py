@@ -83,8 +83,8 @@ def ramp_next(gap, step, limit):
     if step >> 39:
         step -= 1 << 40
     if step >= 0:
-        return gap if gap >= limit else min(gap + step, limit)
-    return gap if gap <= limit else max(gap + step, limit)
+        return min(gap + step, limit)
+    return max(gap + step, limit)
 
 
 Profile = collections.namedtuple("Profile", "kind length a b step n", defaults=(CONSTANT, 64, 2 * ONE, 0, 0, 0))
@@ -800,3 +800,52 @@ async def test_apply(dut):
     assert not error and (data >> 16) & 0x1FF == 200
     _, error = await bench.table(TABLE_PROFILE, 64 + 5, [0], write=True)
     assert error
+
+
+@cocotb.test()
+async def test_profile_mix(dut):
+    """Every profile kind on one oversubscribed port, with credit trickling back on every channel."""
+    profiles = {
+        0: Profile(RAMP, 64, 40 * ONE, 6 * ONE + ONE // 2, (-(5 * ONE // 4)) & GAP_MAX, 0),
+        1: Profile(RAMP, 100, 8 * ONE, 30 * ONE, 3 * ONE // 8, 0),
+        2: Profile(RAMP, 64, 50 * ONE, 20 * ONE, 3 * ONE, 0),
+        3: Profile(ON_OFF, 128, 4 * ONE, 90 * ONE + ONE // 2, 0, 5),
+        4: Profile(ON_OFF, 64, 4 * ONE, 33 * ONE, 0, 0),
+        5: Profile(RANDOM, 160, 12 * ONE, 40 * ONE, 0, 0),
+        6: Profile(PACED, 96),
+    }
+    bench = await setup(dut, profiles)
+    for index, (channel, profile, offset) in enumerate(
+            [(0, 0, 0), (1, 1, 5), (2, 2, 9), (3, 3, 13), (3, 4, 17), (4, 5, 21), (0, 6, 3)]):
+        await bench.set_flow(Flow(index, channel=channel, profile=profile, offset=offset))
+    await bench.start([8] * CHANNELS)
+    for cycle in range(100, 3000, 60):
+        for channel in range(CHANNELS):
+            bench.add_credit(cycle + 7 * channel, channel, 4)
+    await bench.run(3000)
+    dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_ramp_limits(dut):
+    """Ramps that start beyond their limit reach it at the second gap, from either side and with no step."""
+    ramps = {
+        0: (RAMP, 64, 50 * ONE, 20 * ONE, 3 * ONE),
+        1: (RAMP, 64, 10 * ONE, 25 * ONE, (-2 * ONE) & GAP_MAX),
+        2: (RAMP, 64, 30 * ONE, 12 * ONE, 0),
+        3: (RAMP, 64, 12 * ONE, 30 * ONE, 0),
+        4: (RAMP, 64, 40 * ONE, 6 * ONE + ONE // 2, (-(5 * ONE // 4)) & GAP_MAX),
+        5: (RAMP, 64, 9 * ONE, ONE // 2, (-(1 << 39)) & GAP_MAX),
+    }
+    second = {0: 20, 1: 25, 2: 12, 3: 12, 4: 38.75, 5: 0.5}
+    bench = await setup(dut, {index: Profile(*fields, 0) for index, fields in ramps.items()})
+    for index in ramps:
+        await bench.set_flow(Flow(index, channel=index, profile=index, offset=20 + 3 * index))
+    await bench.start(full_credit())
+    await bench.run(400)
+    for index, (_, _, first, _, _) in ramps.items():
+        dues = [due for _, flow, due, _ in bench.model.choices if flow == index][:3]
+        ideal = (20 + 3 * index) * ONE
+        expected = [ceil_ideal(ideal), ceil_ideal(ideal + first), ceil_ideal(ideal + first + int(second[index] * ONE))]
+        assert dues == expected, (index, dues, expected)
+    dut._log.info("checked %d choices", bench.checked)
