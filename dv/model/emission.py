@@ -181,9 +181,9 @@ def next_gap(state: FlowState, profile: Profile) -> int:
         step = signed40(profile.step)
         limit = profile.b & GAP_MAX
         following = gap + step
-        if step > 0:
+        if step >= 0:
             following = min(following, limit)
-        elif step < 0:
+        else:
             following = max(following, limit)
         state.ramp_gap = following & GAP_MAX
         return gap
