@@ -1,0 +1,163 @@
+#!/usr/bin/env python3
+"""Runs the mutants of dv/mutants.tsv for the units named.
+
+    scripts/run_mutants.py [--jobs N] UNIT ..
+
+Each mutant is applied to a copy of rtl/ in build/mutants/<id>/rtl (never in
+place) and its test module (column "test", several parted by commas) runs on
+Verilator, on the module's first parameter set, through dv/runner.py with
+RTL_DIR pointing at the copy. Before the mutants, each test runs once on the
+unchanged RTL and must pass.
+
+A mutant is killed when a test fails: a failed cocotb test, the testbench's
+own watchdog, or an assertion of the design. A build error, a wall-clock
+time-out, a missing results file, a line that is no longer in the RTL or an
+empty test column is not a kill. The last line is "N killed, N survived";
+the exit code is 1 if any mutant survived or anything could not run.
+"""
+
+import argparse
+import json
+import os
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parent.parent
+RTL_DIR = (REPO / os.environ.get("RTL_DIR", "rtl")).resolve()
+ROOT = RTL_DIR.parent
+TABLE = (REPO / os.environ.get("JTG_MUTANTS_TSV", "dv/mutants.tsv")).resolve()
+WORK = REPO / "build" / "mutants"
+COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+KILLS = ("failed", "sim_error")
+RUN_LIMIT_S = 3600  # a whole pytest call: builds and all runs of one mutant
+
+
+def read_table():
+    if not TABLE.is_file():
+        sys.exit(f"run_mutants: no table {TABLE}")
+    header, *rows = [line.split("\t") for line in TABLE.read_text().splitlines() if line]
+    if header != COLUMNS:
+        sys.exit(f"run_mutants: {TABLE} does not start with the columns {COLUMNS}")
+    bad = [row[0] for row in rows if len(row) != len(COLUMNS)]
+    if bad:
+        sys.exit(f"run_mutants: rows without {len(COLUMNS)} columns: {' '.join(bad)}")
+    return [dict(zip(COLUMNS, row)) for row in rows]
+
+
+def run_tests(tests, rtl, folder):
+    """Runs the test modules on Verilator; returns the outcomes of the cases."""
+    sim_dir = folder / "sim"
+    if sim_dir.exists():
+        shutil.rmtree(sim_dir)
+    env = dict(os.environ, RTL_DIR=str(rtl), JTG_SIMS="verilator", JTG_TESTS=" ".join(tests),
+               JTG_BUILD_DIR=str(sim_dir), JTG_FIRST_SET="1")
+    env.pop("JTG_COVERAGE", None)
+    cmd = [sys.executable, "-m", "pytest", str(REPO / "dv" / "runner.py"), "-q", "--show-capture=no",
+           "-p", "no:cacheprovider"]
+    with open(folder / "pytest.log", "w") as log:
+        try:
+            subprocess.run(cmd, cwd=REPO, env=env, stdout=log, stderr=subprocess.STDOUT,
+                           timeout=RUN_LIMIT_S)
+        except subprocess.TimeoutExpired:
+            return ["timeout"]
+    outcomes = [json.loads(path.read_text())["outcome"] for path in sim_dir.rglob("status.json")]
+    return outcomes or ["no_results"]
+
+
+def apply(row, folder):
+    """Copies rtl/ into folder and puts the fault in; returns an error or None."""
+    rtl = folder / "rtl"
+    if rtl.exists():
+        shutil.rmtree(rtl)
+    shutil.copytree(RTL_DIR, rtl)
+    target = folder / row["file"]
+    if not target.is_file():
+        return f"{row['file']} is not in {RTL_DIR.name}/"
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    hits = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+    if number - 1 in hits:
+        index = number - 1
+    elif len(hits) == 1:
+        index = hits[0]
+    else:
+        return f"the line {row['old']!r} is no longer at {row['file']}:{number} (found {len(hits)} times)"
+    line = lines[index]
+    indent = line[:len(line) - len(line.lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return None
+
+
+def run_mutant(row):
+    folder = WORK / row["id"]
+    folder.mkdir(parents=True, exist_ok=True)
+    tests = row["test"].replace(",", " ").split()
+    if not tests:
+        return False, "no test named in dv/mutants.tsv"
+    error = apply(row, folder)
+    if error:
+        return False, error
+    outcomes = run_tests(tests, folder / "rtl", folder)
+    if any(outcome in KILLS for outcome in outcomes):
+        return True, f"killed by {' '.join(tests)}"
+    return False, f"{' '.join(tests)}: {', '.join(sorted(set(outcomes)))} (log {folder / 'pytest.log'})"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--jobs", type=int, default=max(1, len(os.sched_getaffinity(0)) // 4),
+                        help="mutants run at once (a quarter of the cores)")
+    parser.add_argument("units", nargs="*")
+    args = parser.parse_args()
+    if not args.units:
+        print("run_mutants: no unit named")
+        print("0 killed, 0 survived")
+        return 0
+    rows = read_table()
+    failed = False
+    chosen = []
+    for unit in args.units:
+        unit_rows = [row for row in rows if row["unit"] == unit]
+        if not unit_rows:
+            print(f"run_mutants: unit {unit} has no mutants in {TABLE}")
+            failed = True
+        chosen += unit_rows
+    WORK.mkdir(parents=True, exist_ok=True)
+
+    # the tests must pass on the RTL as it is
+    good_tests = set()
+    for test in sorted({t for row in chosen for t in row["test"].replace(",", " ").split()}):
+        folder = WORK / "baseline" / test
+        folder.mkdir(parents=True, exist_ok=True)
+        outcomes = run_tests([test], RTL_DIR, folder)
+        if outcomes and all(outcome == "passed" for outcome in outcomes):
+            good_tests.add(test)
+        else:
+            print(f"run_mutants: {test} does not pass without a mutant "
+                  f"({', '.join(sorted(set(outcomes)))}; log {folder / 'pytest.log'})")
+            failed = True
+
+    def one(row):
+        tests = set(row["test"].replace(",", " ").split())
+        if tests - good_tests:
+            return row, False, f"{' '.join(sorted(tests - good_tests))} fails without a mutant"
+        return (row, *run_mutant(row))
+
+    killed = survived = 0
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for row, kill, detail in pool.map(one, chosen):
+            killed += kill
+            survived += not kill
+            print(f"mutant {row['id']} {row['file']}:{row['line']} [{row['kind']}] "
+                  f"{row['old']!r} -> {row['new']!r}: {'killed' if kill else 'SURVIVED'}: {detail}",
+                  flush=True)
+    print(f"{killed} killed, {survived} survived")
+    return 1 if failed or survived else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
