@@ -1,0 +1,195 @@
+# Jasmine-TG build and check flow. `make help` lists the targets.
+# Command lines of the team tools are in tools/tools.mk.
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+MAKEFLAGS += --no-builtin-rules
+
+ROOT := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+BUILD := $(ROOT)/build
+PYTHON ?= python3
+NPROC := $(shell nproc)
+TOP := jtg_top
+
+# The RTL: the file list is the single source of what is compiled, in order.
+# Its paths are relative to the folder above RTL_DIR (the repository root);
+# tools run there. RTL_DIR may name a copy of rtl/ (the mutation flow does).
+RTL_DIR ?= rtl
+DESIGN_ROOT := $(abspath $(RTL_DIR)/..)
+FILELIST := rtl/$(TOP).f
+LINT_WAIVERS := rtl/lint.vlt
+# simulation models of the register-file macros, for the macro build
+MACRO_MODELS := $(sort $(wildcard $(ROOT)/syn/asap7_macros/*.sv))
+SDC := $(ROOT)/syn/$(TOP).sdc
+
+# Shipped build configurations, NUM_PORTS_FLOWS_PER_PORT_WINDOW, the default
+# first. lint, elab and test all take them from here; a test module's
+# PARAMETER_SETS must name one of them. The tested range is NUM_PORTS 2 4 8,
+# FLOWS_PER_PORT 64 256 512, WINDOW 32 64 128; this set covers each value.
+PARAM_NAMES := NUM_PORTS FLOWS_PER_PORT WINDOW
+CONFIGS := 8_512_64 2_64_32 4_256_128 2_512_128 4_64_64 2_256_64
+DEFAULT_CONFIG := $(firstword $(CONFIGS))
+ELAB_CONFIGS := $(DEFAULT_CONFIG) 2_64_32
+# -G words of one configuration
+comma := ,
+space := $(subst ,, )
+gparams = $(join $(addprefix -G,$(addsuffix =,$(PARAM_NAMES))),$(subst _, ,$(1)))
+
+# simulation: seed of every random start, SIM and TESTS narrow `make test`
+SEED ?= 1
+SIM ?=
+TESTS ?=
+PYTEST_ARGS ?=
+MUTANT_UNITS ?=
+
+include $(ROOT)/tools/tools.mk
+
+export JTG_CONFIGS := $(CONFIGS)
+export JTG_PARAM_NAMES := $(PARAM_NAMES)
+export JTG_TOP := $(TOP)
+export JTG_SEED := $(SEED)
+export RTL_DIR
+export JTG_SIMS := $(SIM)
+export JTG_TESTS := $(TESTS)
+
+# with SIM or TESTS only the cocotb cases run, else all of dv/ (model tests too)
+PYTEST_PATHS = $(if $(SIM)$(TESTS),$(ROOT)/dv/runner.py,$(ROOT)/dv)
+# cases run on TEST_JOBS workers (pytest-xdist); the cases of one build share one
+TEST_JOBS ?= $(NPROC)
+PYTEST_OPTS = -o cache_dir=$(BUILD)/pytest_cache -rfE -v --show-capture=no \
+  -n $(TEST_JOBS) --dist loadgroup
+PYTEST = $(PYTHON) -m pytest $(PYTEST_PATHS) $(PYTEST_OPTS)
+
+.PHONY: help lint elab test coverage synth equiv model formal mutants tools clean
+
+help:
+	@echo "make lint      Verilator -Wall and slang on $(TOP), each configuration"
+	@echo "make elab      synthesis lint (no latches, loops, undriven or multiply driven nets)"
+	@echo "make test      cocotb tests on both simulators (SIM=verilator, TESTS=test_x, SEED=n)"
+	@echo "make coverage  cocotb tests on Verilator with line and user coverage"
+	@echo "make synth     synthesis of the default $(TOP), ASAP7 slow corner, 384 MHz"
+	@echo "make equiv     the synthesis netlist proved equal to the RTL"
+	@echo "make model     Murphi models in model/ with rumur"
+	@echo "make formal    SymbiYosys proofs in formal/ (table in the output, logs in build/formal/)"
+	@echo "make mutants   mutation runs, MUTANT_UNITS=\"unit ..\" (rows in dv/mutants.tsv)"
+	@echo "make tools     versions of the tools"
+	@echo "configurations ($(PARAM_NAMES)): $(CONFIGS)"
+
+# Each check runs on every configuration, in parallel; the target fails at
+# the end if any failed. The macro build (register-file models) is checked
+# on one configuration whose deep RAMs map to macros. Logs in build/lint/.
+MACRO_CONFIG := 2_512_128
+LINT_CHECKS := $(foreach c,$(CONFIGS),verilator-$(c) slang-$(c)) \
+  verilator-$(MACRO_CONFIG)-macros slang-$(MACRO_CONFIG)-macros
+VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(FILELIST)
+SLANG_LINT = slang -q -Werror --top $(TOP) -f $(FILELIST)
+MACRO_WORDS = $(MACRO_MODELS) -DJTG_ASAP7_MACROS
+# $(1): check name, $(2): command; writes its log, command and exit status
+lint_run = cd $(DESIGN_ROOT); echo '$(strip $(2))' > $(BUILD)/lint/$(1).cmd; \
+  if $(2) > $(BUILD)/lint/$(1).log 2>&1; then rc=0; else rc=1; fi; \
+  echo "$$rc $$SECONDS" > $(BUILD)/lint/$(1).rc
+
+lint:
+	@rm -rf $(BUILD)/lint; mkdir -p $(BUILD)/lint
+	@$(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix lint-,$(LINT_CHECKS)) || true
+	@failed=0; for c in $(LINT_CHECKS); do \
+	  read -r rc took 2> /dev/null < $(BUILD)/lint/$$c.rc || rc=; \
+	  if [[ $$rc == 0 ]]; then echo "lint: $$c: ok ($$took s)"; \
+	  else echo "lint: $$c: FAILED: $$(cat $(BUILD)/lint/$$c.cmd 2>/dev/null)"; \
+	    head -n 60 $(BUILD)/lint/$$c.log 2>/dev/null || true; failed=1; fi; \
+	done; exit $$failed
+
+lint-verilator-%-macros:
+	@$(call lint_run,verilator-$*-macros,$(VERILATOR_LINT) $(call gparams,$*) $(MACRO_WORDS))
+lint-slang-%-macros:
+	@$(call lint_run,slang-$*-macros,$(SLANG_LINT) $(call gparams,$*) $(MACRO_WORDS))
+lint-verilator-%:
+	@$(call lint_run,verilator-$*,$(VERILATOR_LINT) $(call gparams,$*))
+lint-slang-%:
+	@$(call lint_run,slang-$*,$(SLANG_LINT) $(call gparams,$*))
+
+elab:
+	@mkdir -p $(BUILD)/elab; cd $(DESIGN_ROOT); failed=0; \
+	$(foreach c,$(ELAB_CONFIGS), \
+	  log=$(BUILD)/elab/$(c).log; \
+	  if $(call ELAB_CHECK_CMD,$(FILELIST),$(call gparams,$(c))) > $$log 2>&1 \
+	    && ! grep -Eq '$(ELAB_FINDING)' $$log; then echo "elab: $(c): ok"; \
+	  else echo "elab: $(c): FAILED"; head -n 60 $$log; failed=1; fi;) \
+	exit $$failed
+
+# One pytest case a (test module, simulator, parameter set); see dv/runner.py.
+test:
+	@mkdir -p $(BUILD)/test
+	$(PYTEST) --junitxml=$(BUILD)/test/junit.xml $(PYTEST_ARGS)
+
+# Line, branch and cover-property coverage of the cocotb suite on Verilator,
+# first parameter set of each module. The design is built from a copy of
+# rtl/ whose file list also holds the cover binds of dv/tb/.
+COV_DIR := $(BUILD)/coverage
+COV_SIM := $(BUILD)/sim/verilator-coverage
+COV_FIRST_SET ?= 1
+coverage:
+	@rm -rf $(COV_DIR); mkdir -p $(COV_DIR)/src/dv $(COV_SIM)
+	@find $(COV_SIM) -name coverage.dat -delete
+	@cp -r $(ROOT)/rtl $(COV_DIR)/src/; cp -r $(ROOT)/dv/tb $(COV_DIR)/src/dv/
+	@echo dv/tb/jtg_cover_binds.sv >> $(COV_DIR)/src/rtl/$(TOP).f
+	@rc=0; JTG_COVERAGE=1 JTG_SIMS=verilator JTG_FIRST_SET=$(COV_FIRST_SET) \
+	  JTG_BUILD_DIR=$(BUILD)/sim RTL_DIR=$(COV_DIR)/src/rtl \
+	  $(PYTHON) -m pytest $(ROOT)/dv/runner.py $(PYTEST_OPTS) --dist load \
+	  --junitxml=$(COV_DIR)/junit.xml $(PYTEST_ARGS) || rc=1; \
+	dat=$$(find $(COV_SIM) -name coverage.dat); \
+	verilator_coverage --annotate $(COV_DIR)/annotated $$dat > $(COV_DIR)/annotate.log || rc=1; \
+	$(PYTHON) $(ROOT)/scripts/coverage_report.py $(COV_SIM) --source-root $(COV_DIR)/src \
+	  --junit $(COV_DIR)/junit.xml --uncovered $(COV_DIR)/uncovered.txt || rc=1; \
+	exit $$rc
+
+# The register-file macros are used in synthesis (JTG_ASAP7_MACROS).
+SYNTH_DEFINES ?= JTG_ASAP7_MACROS
+synth:
+	@for lib in $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS); do test -f $$lib \
+	  || { echo "synth: no Liberty file $$lib (is FLOW_HOME set?)"; exit 1; }; done
+	@rm -rf $(BUILD)/synth; mkdir -p $(BUILD)/synth; cd $(DESIGN_ROOT); \
+	$(call SYNTH_CMD,$(FILELIST),$(SDC),$(BUILD)/synth,$(SYNTH_DEFINES),$(call gparams,$(DEFAULT_CONFIG))) \
+	  > $(BUILD)/synth/synth.log 2>&1 || { tail -n 40 $(BUILD)/synth/synth.log; exit 1; }; \
+	test -s $(BUILD)/synth/summary.txt || { echo "synth: no summary written"; exit 1; }; \
+	grep -E '^(cells|worst_slack_ps) ' $(BUILD)/synth/summary.txt | sed 's/^/synth: /'; \
+	echo "synth: $$(grep -c '^Warning' $(BUILD)/synth/synth.log || true) warnings in build/synth/synth.log"; \
+	echo "synth: reports in build/synth/"
+
+# The synthesis netlist against the RTL (run make synth first).
+equiv:
+	@test -s $(BUILD)/synth/$(TOP).v || { echo "equiv: no netlist; run make synth"; exit 1; }
+	@cd $(DESIGN_ROOT); \
+	$(call EQUIV_CMD,$(BUILD)/synth,$(BUILD)/equiv,$(FILELIST),$(SYNTH_DEFINES),$(call gparams,$(DEFAULT_CONFIG)))
+
+MODELS := $(sort $(wildcard $(ROOT)/model/*.m))
+model:
+	@test -n "$(MODELS)" || { echo "model: no Murphi model (model/*.m)"; exit 1; }
+	@command -v rumur > /dev/null || { echo "model: rumur not found"; exit 1; }
+	@mkdir -p $(BUILD)/model; failed=0; \
+	for m in $(MODELS); do n=$$(basename $$m .m); \
+	  if rumur --output $(BUILD)/model/$$n.c $$m \
+	    && cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread \
+	    && $(BUILD)/model/$$n > $(BUILD)/model/$$n.log 2>&1; then \
+	    echo "model: $$n: ok"; tail -n 3 $(BUILD)/model/$$n.log; \
+	  else echo "model: $$n: FAILED"; tail -n 30 $(BUILD)/model/$$n.log 2>/dev/null || true; failed=1; fi; \
+	done; exit $$failed
+
+# Every task of formal/*.sby, in parallel; fails unless each one passed.
+formal:
+	@rm -rf $(BUILD)/formal
+	@$(PYTHON) $(ROOT)/formal/run.py $(BUILD)/formal
+
+mutants:
+	$(PYTHON) $(ROOT)/scripts/run_mutants.py $(MUTANT_UNITS)
+
+tools:
+	@$(TOOL_VERSION_CMDS)
+
+clean:
+	rm -rf $(BUILD)
+
+# the value of a variable, for dv/runner.py run without make: make print-CONFIGS
+print-%:
+	@echo '$($*)'

@@ -1,0 +1,25 @@
+# jtg_top timing constraints: one clock, ASAP7 slow corner, 384 MHz.
+# Times in ps and capacitances in fF, the units of the ASAP7 libraries.
+
+set clk_period 2604
+create_clock -name clk_i -period $clk_period [get_ports clk_i]
+
+# The fabric's registers launch and capture the ports on clk_i: inputs come
+# 30 % into the cycle, outputs must be there 30 % before its end, and the
+# fabric holds each input at least 5 % and needs each output held 5 % past
+# the edge.
+set io_max [expr {0.30 * $clk_period}]
+set io_min [expr {0.05 * $clk_period}]
+set inputs [all_inputs -no_clocks]
+set_input_delay -clock clk_i -max $io_max $inputs
+set_input_delay -clock clk_i -min $io_min $inputs
+set_output_delay -clock clk_i -max $io_max [all_outputs]
+set_output_delay -clock clk_i -min [expr {-$io_min}] [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 2.0 [all_outputs]
+
+# rst_ni is asynchronous: it only reaches the reset synchronizer and the
+# asynchronous clears, and its release is timed by the synchronizer, not by
+# this clock, so no path from the port is timed.
+set_false_path -from [get_ports rst_ni]
