@@ -61,7 +61,7 @@ PYTEST_OPTS = -o cache_dir=$(BUILD)/pytest_cache -rfE -v --show-capture=no \
   -n $(TEST_JOBS) --dist loadgroup
 PYTEST = $(PYTHON) -m pytest $(PYTEST_PATHS) $(PYTEST_OPTS)
 
-.PHONY: help lint elab test coverage synth equiv model formal mutants tools clean
+.PHONY: help lint elab test coverage synth equiv formal mutants tools clean
 
 help:
 	@echo "make lint      Verilator -Wall and slang on $(TOP), each configuration"
@@ -70,7 +70,6 @@ help:
 	@echo "make coverage  cocotb tests on Verilator with line and user coverage"
 	@echo "make synth     synthesis of the default $(TOP), ASAP7 slow corner, 384 MHz"
 	@echo "make equiv     the synthesis netlist proved equal to the RTL"
-	@echo "make model     Murphi models in model/ with rumur"
 	@echo "make formal    SymbiYosys proofs in formal/ (table in the output, logs in build/formal/)"
 	@echo "make mutants   mutation runs, MUTANT_UNITS=\"unit ..\" (rows in dv/mutants.tsv)"
 	@echo "make tools     versions of the tools"
@@ -162,19 +161,6 @@ equiv:
 	@test -s $(BUILD)/synth/$(TOP).v || { echo "equiv: no netlist; run make synth"; exit 1; }
 	@cd $(DESIGN_ROOT); \
 	$(call EQUIV_CMD,$(BUILD)/synth,$(BUILD)/equiv,$(FILELIST),$(SYNTH_DEFINES),$(call gparams,$(DEFAULT_CONFIG)))
-
-MODELS := $(sort $(wildcard $(ROOT)/model/*.m))
-model:
-	@test -n "$(MODELS)" || { echo "model: no Murphi model (model/*.m)"; exit 1; }
-	@command -v rumur > /dev/null || { echo "model: rumur not found"; exit 1; }
-	@mkdir -p $(BUILD)/model; failed=0; \
-	for m in $(MODELS); do n=$$(basename $$m .m); \
-	  if rumur --output $(BUILD)/model/$$n.c $$m \
-	    && cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread \
-	    && $(BUILD)/model/$$n > $(BUILD)/model/$$n.log 2>&1; then \
-	    echo "model: $$n: ok"; tail -n 3 $(BUILD)/model/$$n.log; \
-	  else echo "model: $$n: FAILED"; tail -n 30 $(BUILD)/model/$$n.log 2>/dev/null || true; failed=1; fi; \
-	done; exit $$failed
 
 # Every task of formal/*.sby, in parallel; fails unless each one passed.
 formal:

@@ -42,6 +42,7 @@ Environment (make sets it; defaults in brackets):
   JTG_TESTS_DIR  where test modules are found [dv/tests]
   JTG_COVERAGE   1: Verilator only, with line and user coverage
   JTG_FIRST_SET  1: only the first parameter set of each module
+  JTG_FIRST_SET_SIMS  simulators that run only the first parameter set []
   JTG_SIM_TEAM   wrapper of the team simulator [tools/sim_team.sh]
   JTG_CONFIGS, JTG_PARAM_NAMES  configurations [asked of make]
   WAVES          1: record waves
@@ -102,6 +103,7 @@ SIM_TEAM = repo_path(os.environ.get("JTG_SIM_TEAM") or "tools/sim_team.sh")
 SEED = int(os.environ.get("JTG_SEED") or 1)
 COVERAGE = os.environ.get("JTG_COVERAGE") == "1"
 FIRST_SET = os.environ.get("JTG_FIRST_SET") == "1"
+FIRST_SET_SIMS = os.environ.get("JTG_FIRST_SET_SIMS", "").replace(",", " ").split()
 # one pytest run, shared by its xdist workers
 SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or f"pid{os.getpid()}-{time.time()}"
 WAVES = os.environ.get("WAVES") == "1"
@@ -243,8 +245,10 @@ def discover():
         sets = parameter_sets(path, top, settings.get("PARAMETER_SETS"))
         if FIRST_SET:
             sets = sets[:1]
-        for params, set_name in sets:
+        for number, (params, set_name) in enumerate(sets):
             for sim in sims:
+                if number and sim in FIRST_SET_SIMS:
+                    continue
                 cases.append(Case(path.stem, path, sim, top, tuple(sorted(params.items())),
                                   set_name, sources, includes, tuple(sorted(defines.items())),
                                   timeout_s, bool(settings.get("FOUR_STATE", False))))

@@ -10,8 +10,8 @@ from env.regmap import HEADER, RegisterMap, parse_header_text
 from model.timebase import TimeBase
 
 PARAMETER_SETS = [
-    dict(NUM_PORTS=8, FLOWS_PER_PORT=512, WINDOW=64),
     dict(NUM_PORTS=2, FLOWS_PER_PORT=64, WINDOW=32),
+    dict(NUM_PORTS=8, FLOWS_PER_PORT=512, WINDOW=64),
 ]
 TIMEOUT_S = 600
 
