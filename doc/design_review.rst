@@ -1,0 +1,146 @@
+Design review
+=============
+
+The plan of the block was reviewed before design work by reviewers who had only
+the requirements and the plan. They worked concrete cases through it and reported
+the faults they could show. A second reading of the plan added six more cases
+(rows S1 to S6). Every row below held for the plan. The fix is what the design and
+the specification now do. The last column names the test or run that shows the
+fix, and its state in the current build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A flow whose gap equals its cell time (64-byte cells, gap 2.0) cannot be
+       chosen again two cycles after a choice, because gap engine, queue append,
+       prefetch and compare take about five cycles. Every cell slips, and a
+       credit-paced flow idles the port.
+     - high
+     - The gap is computed one cell ahead and stored. The next cell is formed the
+       cycle after a choice and is choosable two cycles after it through the holding
+       set and late queue. A credit-paced cell is due at the previous cell's planned
+       first-beat cycle plus its beat count.
+     - ``test_top_back_to_back``
+   * - 2
+     - A cell joined directly to a due-queue tail waits behind a later cell that is
+       not yet due (flow A with gap 4 due at 0, flow C due at 6 already scanned, A's
+       next cell leaves at 8).
+     - high
+     - Cells placed inside the placement threshold go to the channel's holding set,
+       sorted by due cycle, and then to its late queue. The channel offers the
+       earlier of its wheel-queue and late-queue heads, the wheel queue on a tie.
+     - ``test_sched`` (unit), ``test_top_constant_rate``
+   * - 3
+     - Epoch and timestamp are sampled in different cycles, and a 2-bit epoch
+       aliases, so a step landing while a first beat waits gives a latency off by
+       the step, and a cell held across four steps looks current.
+     - high
+     - An 8-bit epoch and the timestamp are taken from one time word in the accept
+       cycle, outside the header check, and folded into the CRC-32. Distances 1 to 3
+       are corrected, 4 and more are stale.
+     - ``test_builder_verifier`` (unit), ``test_top_latency``
+   * - 4
+     - The fine wheel and the next pointers need more than one read and one write
+       a cycle at 256 flows with gap 512 on one port.
+     - high
+     - Four fine ranges, each with a scanner copy and a placement copy. Next
+       pointers in flops with the write ports that placement, migration and the
+       per-channel appends need. Port-conflict assertions on every RAM wrapper.
+     - ``test_sched`` (unit)
+   * - 5
+     - Without a migration window, a flow placed directly into a fine slot overtakes
+       hundreds of flows still waiting in the coarse slot for the same cycle.
+     - high
+     - Coarse slots of 256 cycles. A fine range opens for direct placement only after
+       its coarse slot has migrated. Cells due in an unopened range join its coarse
+       list.
+     - ``test_sched`` (unit)
+   * - 6
+     - 16.24 ideal times wrap every 65,536 cycles, so a gap of 40,000 sends the
+       second cell about 40,000 cycles early.
+     - high
+     - Ideal times are 48.24 and are compared with the whole 48-bit run cycle
+       counter (see also S5).
+     - ``test_sched`` (unit)
+   * - 7
+     - Re-enabling a flow that is still linked rewrites its next pointer and cuts
+       off every flow behind it.
+     - high
+     - A table write changes only configuration and generation. The stale cell is
+       dropped at the choice without a credit and the flow is placed again from its
+       new configuration.
+     - ``test_sched`` (unit)
+   * - 8
+     - The slow path changes the order in which a flow's cells are classified (11
+       misrouted and delayed behind other ports' records is counted reordered).
+     - high
+     - Records carry their arrival cycle and are applied in arrival order, ties by
+       port, no earlier than a fixed delay after arrival. A record that misses its
+       turn is applied at once and counted as a late merge.
+     - ``test_checker`` (unit), ``test_top_rx_misdelivery``
+   * - 9
+     - The snapshot misses updates in flight at the event.
+     - high
+     - The boundary is the arrival cycle. Each flow's first update after it copies
+       the forwarded value, and the sweep starts after the last earlier update has
+       written.
+     - ``test_stats`` (unit), ``test_top_rx_snapshot``
+   * - 10
+     - Slow-path sizing assumed the mildest misdelivery pattern. Seven ports each
+       misdelivering eight cells in a row to one bank overrun a small queue.
+     - high
+     - The misdelivery limit is eight in any 64 consecutive cells of a port. Eight
+       staging entries per port, oldest arrival first, and a 64-entry bank queue (see
+       S3).
+     - ``test_checker`` (unit), ``test_top_rx_misdelivery``
+   * - S1
+     - Two-bit lap tags repeat, so a coarse slot emptied by migration comes back to
+       life four laps later and links a flow a second time.
+     - high
+     - Every wheel list has a valid bit. It is cleared in a coarse slot after
+       migration and in freed fine slots before they are refilled, so an emptied
+       slot stays empty over any number of laps.
+     - ``test_sched`` (unit)
+   * - S2
+     - The small bypass buffer can be asked to hold every flow of a port when credit
+       is withheld at line rate, and a dropped entry silences its flow.
+     - high
+     - Only cells not yet choosable wait in the small sorted holding set. Choosable
+       ones move to the late queue, which is linked through the next pointers and
+       can hold every flow of the channel.
+     - ``test_sched`` (unit)
+   * - S3
+     - A 32-entry slow-path queue overflows within the misdelivery limit, because
+       records cannot be applied before the release delay while 41 others arrive.
+     - high
+     - Each bank queue has 64 entries and the arbiter moves the oldest staged record
+       first. The release delay is the earliest release, after which the bank
+       applies records in arrival order.
+     - ``test_checker`` (unit), ``test_top_rx_misdelivery``
+   * - S4
+     - A second run starts with the first run's cells still linked in the wheels.
+     - high
+     - At run stop the scheduler empties wheels, queues and holding sets and clears
+       the linked bits. The next start places every enabled flow from its start
+       offset.
+     - ``test_sched`` (unit)
+   * - S5
+     - A cell delayed by more than 2^31 cycles (5.6 s) is taken for a future cell
+       and its channel stops.
+     - high
+     - Ideal times are 48.24 and every comparison uses the whole 48-bit counter.
+     - ``test_sched`` (unit)
+   * - S6
+     - Due queues receive eight list segments a cycle but can merge only one, so
+       512 staggered flows overflow the segment FIFOs.
+     - high
+     - The scanner appends each channel's slot list to that channel's wheel queue in
+       the cycle it reads the slot, with one next-pointer write per channel.
+     - ``test_sched`` (unit)
