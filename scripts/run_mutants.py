@@ -109,8 +109,9 @@ def run_mutant(row):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--jobs", type=int, default=max(1, len(os.sched_getaffinity(0)) // 4),
-                        help="mutants run at once (a quarter of the cores)")
+    # simulations run on one core each, so one mutant a core keeps them busy
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="mutants run at once (one a core)")
     parser.add_argument("units", nargs="*")
     args = parser.parse_args()
     if not args.units:
@@ -129,17 +130,21 @@ def main():
     WORK.mkdir(parents=True, exist_ok=True)
 
     # the tests must pass on the RTL as it is
-    good_tests = set()
-    for test in sorted({t for row in chosen for t in row["test"].replace(",", " ").split()}):
+    def baseline(test):
         folder = WORK / "baseline" / test
         folder.mkdir(parents=True, exist_ok=True)
-        outcomes = run_tests([test], RTL_DIR, folder)
-        if outcomes and all(outcome == "passed" for outcome in outcomes):
-            good_tests.add(test)
-        else:
-            print(f"run_mutants: {test} does not pass without a mutant "
-                  f"({', '.join(sorted(set(outcomes)))}; log {folder / 'pytest.log'})")
-            failed = True
+        return test, folder, run_tests([test], RTL_DIR, folder)
+
+    good_tests = set()
+    tests = sorted({t for row in chosen for t in row["test"].replace(",", " ").split()})
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for test, folder, outcomes in pool.map(baseline, tests):
+            if outcomes and all(outcome == "passed" for outcome in outcomes):
+                good_tests.add(test)
+            else:
+                print(f"run_mutants: {test} does not pass without a mutant "
+                      f"({', '.join(sorted(set(outcomes)))}; log {folder / 'pytest.log'})")
+                failed = True
 
     def one(row):
         tests = set(row["test"].replace(",", " ").split())
