@@ -145,27 +145,30 @@ Top-level tests are in ``dv/tests`` and run with ``NUM_PORTS = 2``,
      - ``test_top_credits``
    * - Verifier classes, CRC status, payload bit errors
      - ``test_error_classes``, ``test_framer_overlong_discards_rest``
-     - ``test_top_classes``
-   * - Sequence checker classes and lost counting
+     - ``test_top_classes``, ``test_top_rx_classes``
+   * - Sequence checker classes and lost counting, every window size
      - ``test_sequence_classes_and_lost``, ``test_lost_bits_shifted_out``,
        ``test_conservation_invariant``
-     - ``test_top_classes``
-   * - Misdelivery within the limit
+     - ``test_top_classes``, ``test_top_rx_classes``, ``test_top_rx_corners``
+   * - Misdelivery within the limit, aligned bursts, eight ports at line rate
      - ``test_misdelivered_counts_at_arrival_and_bank``
-     - ``test_top_classes``
+     - ``test_top_classes``, ``test_top_rx_misdelivery``
    * - Latency with corrections and epoch correction, stale cells, histograms
      - ``test_latency_epoch_correction``, ``test_stale_epoch_and_clamp``,
        ``test_histogram_bins``
      - ``test_top_latency``
    * - Snapshot contents, ``SNAP_DONE`` and ``SNAP_REFUSED``
      - ``test_snapshot_before_cycle``
-     - ``test_top_snapshot``
+     - ``test_top_snapshot``, ``test_top_rx_snapshot``
+   * - Writes to read-only tables, statistics clear, run cycle readout
+     -
+     - ``test_top_cov_tables``
    * - Stop, flush and ``RUNNING``
      - ``test_stop_chooses_nothing_after``
      - every traffic test
    * - Flow entry write during a run
      - ``test_flow_write_drops_cell``
-     -
+     - ``test_top_cov_flow_write``
    * - Resynchronization
      - ``test_resync_reloads_counters``
      - ``test_top_profiles``
