@@ -12,8 +12,10 @@ unchanged RTL and must pass.
 A mutant is killed when a test fails: a failed cocotb test, the testbench's
 own watchdog, or an assertion of the design. A build error, a wall-clock
 time-out, a missing results file, a line that is no longer in the RTL or an
-empty test column is not a kill. The last line is "N killed, N survived";
-the exit code is 1 if any mutant survived or anything could not run.
+empty test column is not a kill. A survivor listed in dv/mutant_waivers.tsv
+(id and reason, at most two rows) is reported as waived. The last line is
+"N killed, N survived, N waived"; the exit code is 1 if any mutant survived
+unwaived or anything could not run.
 """
 
 import argparse
@@ -29,6 +31,8 @@ REPO = Path(__file__).resolve().parent.parent
 RTL_DIR = (REPO / os.environ.get("RTL_DIR", "rtl")).resolve()
 ROOT = RTL_DIR.parent
 TABLE = (REPO / os.environ.get("JTG_MUTANTS_TSV", "dv/mutants.tsv")).resolve()
+WAIVERS = REPO / "dv" / "mutant_waivers.tsv"
+MAX_WAIVERS = 2
 WORK = REPO / "build" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 KILLS = ("failed", "sim_error")
@@ -45,6 +49,18 @@ def read_table():
     if bad:
         sys.exit(f"run_mutants: rows without {len(COLUMNS)} columns: {' '.join(bad)}")
     return [dict(zip(COLUMNS, row)) for row in rows]
+
+
+def read_waivers():
+    if not WAIVERS.is_file():
+        return {}
+    rows = [line.split("\t") for line in WAIVERS.read_text().splitlines() if line.strip()]
+    header, *rows = rows
+    if header != ["id", "reason"] or any(len(row) != 2 or not row[1].strip() for row in rows):
+        sys.exit(f"run_mutants: {WAIVERS} needs the columns id and reason, a reason on every row")
+    if len(rows) > MAX_WAIVERS:
+        sys.exit(f"run_mutants: {WAIVERS} waives {len(rows)} mutants, at most {MAX_WAIVERS} may be")
+    return dict(rows)
 
 
 def run_tests(tests, rtl, folder):
@@ -152,15 +168,22 @@ def main():
             return row, False, f"{' '.join(sorted(tests - good_tests))} fails without a mutant"
         return (row, *run_mutant(row))
 
-    killed = survived = 0
+    waivers = read_waivers()
+    killed = survived = waived = 0
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for row, kill, detail in pool.map(one, chosen):
-            killed += kill
-            survived += not kill
+            if kill:
+                verdict = "killed"
+                killed += 1
+            elif row["id"] in waivers:
+                verdict = f"waived ({waivers[row['id']]})"
+                waived += 1
+            else:
+                verdict = "SURVIVED"
+                survived += 1
             print(f"mutant {row['id']} {row['file']}:{row['line']} [{row['kind']}] "
-                  f"{row['old']!r} -> {row['new']!r}: {'killed' if kill else 'SURVIVED'}: {detail}",
-                  flush=True)
-    print(f"{killed} killed, {survived} survived")
+                  f"{row['old']!r} -> {row['new']!r}: {verdict}: {detail}", flush=True)
+    print(f"{killed} killed, {survived} survived, {waived} waived")
     return 1 if failed or survived else 0
 
 
