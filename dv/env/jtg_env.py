@@ -1,6 +1,7 @@
 import logging
 
 import cocotb
+from cocotb.triggers import SimTimeoutError, with_timeout
 from pyuvm import ConfigDB, uvm_env, uvm_test
 
 from dv.model.emission import Emitter, FlowConfig, NUM_CHANNELS, Profile
@@ -8,7 +9,7 @@ from dv.model.fabric import Fabric, FabricSettings
 from dv.model.receive import Analyzer, HIST_BINS, NUM_PORT_COUNTERS
 from dv.model.timebase import TimeBase
 
-from .bench import Bench, CycleWatchdog, INIT_CYCLES, value_of
+from .bench import CLOCK_NS, Bench, CycleWatchdog, INIT_CYCLES, value_of
 from .registers import Registers
 from .regmap import RegisterMap
 from .scoreboard import Scoreboard
@@ -76,12 +77,13 @@ class JtgTest(uvm_test):
     async def run_phase(self):
         self.raise_objection()
         env = self.env
+        # A register access that is never answered would wait past the bench's
+        # own watchdog, so the whole run is also bounded in simulated cycles.
+        limit = self.CYCLE_LIMIT + 2 * INIT_CYCLES
         try:
-            await env.bring_up(self.CYCLE_LIMIT)
-            self.regs = env.regs
-            self.bench = env.bench
-            self.scoreboard = env.scoreboard
-            await self.scenario()
+            await with_timeout(self.bring_up_and_run(env), limit * CLOCK_NS, "ns")
+        except SimTimeoutError:
+            self.env.scoreboard.error(f"cycle watchdog: the run did not end within {limit} cycles")
         except CycleWatchdog as failure:
             self.env.scoreboard.error(str(failure))
         except Exception as failure:
@@ -89,6 +91,13 @@ class JtgTest(uvm_test):
             raise
         finally:
             self.drop_objection()
+
+    async def bring_up_and_run(self, env):
+        await env.bring_up(self.CYCLE_LIMIT)
+        self.regs = env.regs
+        self.bench = env.bench
+        self.scoreboard = env.scoreboard
+        await self.scenario()
 
     def check_phase(self):
         errors = self.env.scoreboard.errors
