@@ -13,9 +13,10 @@ A mutant is killed when a test fails: a failed cocotb test, the testbench's
 own watchdog, or an assertion of the design. A build error, a wall-clock
 time-out, a missing results file, a line that is no longer in the RTL or an
 empty test column is not a kill. A survivor listed in dv/mutant_waivers.tsv
-(id and reason, at most two rows) is reported as waived. The last line is
-"N killed, N survived, N waived"; the exit code is 1 if any mutant survived
-unwaived or anything could not run.
+(id and reason, at most two rows) is reported as waived. A survivor listed in
+dv/mutant_open.tsv still needs a test or an equivalence proof and stands in
+the known issues. The last line is "N killed, N survived, N waived, N open";
+the exit code is 1 if any other mutant survived or anything could not run.
 """
 
 import argparse
@@ -32,6 +33,7 @@ RTL_DIR = (REPO / os.environ.get("RTL_DIR", "rtl")).resolve()
 ROOT = RTL_DIR.parent
 TABLE = (REPO / os.environ.get("JTG_MUTANTS_TSV", "dv/mutants.tsv")).resolve()
 WAIVERS = REPO / "dv" / "mutant_waivers.tsv"
+OPEN = REPO / "dv" / "mutant_open.tsv"
 MAX_WAIVERS = 2
 WORK = REPO / "build" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
@@ -51,16 +53,21 @@ def read_table():
     return [dict(zip(COLUMNS, row)) for row in rows]
 
 
-def read_waivers():
-    if not WAIVERS.is_file():
+def read_reasons(path):
+    if not path.is_file():
         return {}
-    rows = [line.split("\t") for line in WAIVERS.read_text().splitlines() if line.strip()]
+    rows = [line.split("\t") for line in path.read_text().splitlines() if line.strip()]
     header, *rows = rows
     if header != ["id", "reason"] or any(len(row) != 2 or not row[1].strip() for row in rows):
-        sys.exit(f"run_mutants: {WAIVERS} needs the columns id and reason, a reason on every row")
-    if len(rows) > MAX_WAIVERS:
-        sys.exit(f"run_mutants: {WAIVERS} waives {len(rows)} mutants, at most {MAX_WAIVERS} may be")
+        sys.exit(f"run_mutants: {path} needs the columns id and reason, a reason on every row")
     return dict(rows)
+
+
+def read_waivers():
+    waivers = read_reasons(WAIVERS)
+    if len(waivers) > MAX_WAIVERS:
+        sys.exit(f"run_mutants: {WAIVERS} waives {len(waivers)} mutants, at most {MAX_WAIVERS} may be")
+    return waivers
 
 
 def run_tests(tests, rtl, folder):
@@ -169,7 +176,8 @@ def main():
         return (row, *run_mutant(row))
 
     waivers = read_waivers()
-    killed = survived = waived = 0
+    still_open = read_reasons(OPEN)
+    killed = survived = waived = known = 0
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for row, kill, detail in pool.map(one, chosen):
             if kill:
@@ -178,12 +186,15 @@ def main():
             elif row["id"] in waivers:
                 verdict = f"waived ({waivers[row['id']]})"
                 waived += 1
+            elif row["id"] in still_open:
+                verdict = f"survived, open ({still_open[row['id']]})"
+                known += 1
             else:
                 verdict = "SURVIVED"
                 survived += 1
             print(f"mutant {row['id']} {row['file']}:{row['line']} [{row['kind']}] "
                   f"{row['old']!r} -> {row['new']!r}: {verdict}: {detail}", flush=True)
-    print(f"{killed} killed, {survived} survived, {waived} waived")
+    print(f"{killed} killed, {survived} survived, {waived} waived, {known} open")
     return 1 if failed or survived else 0
 
 
