@@ -505,3 +505,41 @@ async def test_table_path(dut):
     assert await bench.read_ok(cmd) == rx_flow
     assert await bench.read_ok(addr("TBL_DATA", index=0)) == 0x1000
     assert await bench.read_ok(addr("ERR")) == 0
+
+
+@cocotb.test()
+async def test_table_capture_while_waiting(dut):
+    """A write issued during the sweep keeps its own index and data."""
+    bench = await bench_started(dut)
+    cmd = addr("TBL_CMD")
+    busy = REGS.mask("TBL_CMD", "BUSY")
+    rx_flow = REGS.table("RX_FLOW")
+    flow = bench.flows + 2
+    other = 5
+
+    # command held until INIT_DONE, then both registers change under it
+    await bench.write_ok(addr("TBL_INDEX"), flow)
+    await bench.write_ok(addr("TBL_DATA", index=0), 0x0123_4567)
+    await bench.write_ok(cmd, rx_flow | REGS.mask("TBL_CMD", "WRITE"))
+    await bench.write_ok(addr("TBL_DATA", index=0), 0x89AB_CDEF)
+    await bench.write_ok(addr("TBL_INDEX"), other)
+    assert await bench.read_ok(cmd) & busy
+    assert bench.cycle < INIT_CYCLES, "command was not held by the sweep"
+
+    await bench.wait_init()
+    for _ in range(300):
+        if not await bench.read_ok(cmd) & busy:
+            break
+    assert await bench.read_ok(cmd) == rx_flow | REGS.mask("TBL_CMD", "WRITE")
+
+    # read back both entries
+    for index, next_sequence in ((flow, 0x0123_4567), (other, 0)):
+        await bench.write_ok(addr("TBL_INDEX"), index)
+        await bench.write_ok(cmd, rx_flow)
+        for _ in range(300):
+            if not await bench.read_ok(cmd) & busy:
+                break
+        assert await bench.read_ok(cmd) == rx_flow, index
+        assert await bench.read_ok(addr("TBL_DATA", index=0)) == next_sequence, index
+        assert await bench.read_ok(addr("TBL_DATA", index=1)) == MASK32, index
+    assert await bench.read_ok(addr("ERR")) == 0
