@@ -65,9 +65,24 @@ Verification
    * - Issue
      - Reason
    * - CI takes far longer than ten minutes
-     - The top-level tests at the default size and the mutant runs are long. CI
-       gives Verilator the first parameter set of each test module and the
-       simulator every set.
+     - The scheduler's full-load and coarse-lap cases (``test_sched_long``) and
+       the coverage and mutant runs are long. CI gives Verilator the first
+       parameter set of each test module and the simulator every set.
+   * - Three surviving mutants lack an equivalence proof
+     - ``sched.05``, ``stats.02`` and ``verifier.01`` survive their tests. Each is
+       believed equivalent for the reason in ``dv/mutant_open.tsv`` but has no
+       eqy or mcy proof yet, so ``make mutants`` reports them as open. Two other
+       equivalent mutants are waived in ``dv/mutant_waivers.tsv``.
+   * - The mutant table holds 29 rows
+     - ``primitives.02`` left the table because it does not build in the
+       register-file macro configuration.
+   * - ``make coverage`` has not completed on this revision
+     - A run of 19 of its 22 cases gave 99.6% of lines and 98.7% of branches
+       with the exclusions of ``dv/coverage_exclusions.txt``. The cover points
+       of ``dv/tb/jtg_cover_binds.sv`` have no hit counts yet.
+   * - Full-default runs use one window size
+     - The eight-port, 512-flow tests run with ``WINDOW`` 64 only. Windows 32 and
+       128 are tested with two and four ports.
    * - No test reaches a cell delayed by more than 2^31 cycles
      - The run cycle counter starts at zero and such a test would take seconds of
        simulated time. The design compares 48-bit cycles throughout.
