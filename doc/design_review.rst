@@ -68,7 +68,7 @@ fix, and its state in the current build.
      - high
      - Ideal times are 48.24 and are compared with the whole 48-bit run cycle
        counter (see also S5).
-     - ``test_sched`` (unit)
+     - ``test_sched_long`` (unit, gaps up to 65,535 cycles)
    * - 7
      - Re-enabling a flow that is still linked rewrites its next pointer and cuts
        off every flow behind it.
@@ -107,7 +107,7 @@ fix, and its state in the current build.
      - Every wheel list has a valid bit. It is cleared in a coarse slot after
        migration and in freed fine slots before they are refilled, so an emptied
        slot stays empty over any number of laps.
-     - ``test_sched`` (unit)
+     - ``test_sched_long`` (unit, more than four coarse laps)
    * - S2
      - The small bypass buffer can be asked to hold every flow of a port when credit
        is withheld at line rate, and a dropped entry silences its flow.
