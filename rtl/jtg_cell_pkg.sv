@@ -76,81 +76,51 @@ package jtg_cell_pkg;
     return next;
   endfunction
 
-  function automatic crc32_t crc32_beat(crc32_t crc, beat_t data);
+  // first count bytes of a beat, count an elaboration constant
+  function automatic crc32_t crc32_prefix(crc32_t crc, beat_t data, int unsigned count);
     crc32_t next;
     next = crc;
-    for (int unsigned k = 0; k < BeatBytes; k++) begin
+    for (int unsigned k = 0; k < count; k++) begin
       next = crc32_byte(next, data[8*k+:8]);
     end
     return next;
+  endfunction
+
+  function automatic crc32_t crc32_beat(crc32_t crc, beat_t data);
+    return crc32_prefix(crc, data, BeatBytes);
   endfunction
 
   // first N bytes of a beat
   function automatic crc32_t crc32_bytes_0(crc32_t crc, beat_t data);
-    return crc32_bytes(crc, data, '0);
+    return crc32_prefix(crc, data, 0);
   endfunction
 
   function automatic crc32_t crc32_bytes_4(crc32_t crc, beat_t data);
-    crc32_t next;
-    next = crc;
-    for (int k = 0; k < 4; k++) begin
-      next = crc32_byte(next, data[8*k+:8]);
-    end
-    return next;
+    return crc32_prefix(crc, data, 4);
   endfunction
 
   function automatic crc32_t crc32_bytes_8(crc32_t crc, beat_t data);
-    crc32_t next;
-    next = crc;
-    for (int k = 0; k < 8; k++) begin
-      next = crc32_byte(next, data[8*k+:8]);
-    end
-    return next;
+    return crc32_prefix(crc, data, 8);
   endfunction
 
   function automatic crc32_t crc32_bytes_12(crc32_t crc, beat_t data);
-    crc32_t next;
-    next = crc;
-    for (int k = 0; k < 12; k++) begin
-      next = crc32_byte(next, data[8*k+:8]);
-    end
-    return next;
+    return crc32_prefix(crc, data, 12);
   endfunction
 
   function automatic crc32_t crc32_bytes_16(crc32_t crc, beat_t data);
-    crc32_t next;
-    next = crc;
-    for (int k = 0; k < 16; k++) begin
-      next = crc32_byte(next, data[8*k+:8]);
-    end
-    return next;
+    return crc32_prefix(crc, data, 16);
   endfunction
 
   function automatic crc32_t crc32_bytes_20(crc32_t crc, beat_t data);
-    crc32_t next;
-    next = crc;
-    for (int k = 0; k < 20; k++) begin
-      next = crc32_byte(next, data[8*k+:8]);
-    end
-    return next;
+    return crc32_prefix(crc, data, 20);
   endfunction
 
   function automatic crc32_t crc32_bytes_24(crc32_t crc, beat_t data);
-    crc32_t next;
-    next = crc;
-    for (int k = 0; k < 24; k++) begin
-      next = crc32_byte(next, data[8*k+:8]);
-    end
-    return next;
+    return crc32_prefix(crc, data, 24);
   endfunction
 
   function automatic crc32_t crc32_bytes_28(crc32_t crc, beat_t data);
-    crc32_t next;
-    next = crc;
-    for (int k = 0; k < 28; k++) begin
-      next = crc32_byte(next, data[8*k+:8]);
-    end
-    return next;
+    return crc32_prefix(crc, data, 28);
   endfunction
 
   // N taken from a signal, a multiple of four below 32
@@ -180,16 +150,7 @@ package jtg_cell_pkg;
 
   // nbytes as for crc32_bytes
   function automatic crc32_t crc_shift_bytes(crc32_t crc, logic [4:0] nbytes);
-    case (nbytes)
-      5'd4: return crc32_bytes_4(crc, '0);
-      5'd8: return crc32_bytes_8(crc, '0);
-      5'd12: return crc32_bytes_12(crc, '0);
-      5'd16: return crc32_bytes_16(crc, '0);
-      5'd20: return crc32_bytes_20(crc, '0);
-      5'd24: return crc32_bytes_24(crc, '0);
-      5'd28: return crc32_bytes_28(crc, '0);
-      default: return crc;
-    endcase
+    return crc32_bytes(crc, '0, nbytes);
   endfunction
 
   function automatic crc32_t crc32_final(crc32_t crc);
