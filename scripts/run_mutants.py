@@ -12,10 +12,11 @@ unchanged RTL and must pass.
 A mutant is killed when a test fails: a failed cocotb test, the testbench's
 own watchdog, or an assertion of the design. A build error, a wall-clock
 time-out, a missing results file, a line that is no longer in the RTL or an
-empty test column is not a kill. A survivor listed in dv/mutant_waivers.tsv
-(id and reason, at most two rows) is reported as waived. A survivor listed in
-dv/mutant_open.tsv still needs a test or an equivalence proof and stands in
-the known issues. The last line is "N killed, N survived, N waived, N open";
+empty test column is not a kill. A mutant whose tests ran and passed, and
+that is listed in dv/mutant_waivers.tsv (id and reason, at most two rows), is
+reported as waived. One listed in dv/mutant_open.tsv still needs a test or an
+equivalence proof and stands in the known issues. Neither list excuses a
+mutant that could not be run. The last line is "N killed, N survived, N waived, N open";
 the exit code is 1 if any other mutant survived or anything could not run.
 """
 
@@ -70,6 +71,10 @@ def read_waivers():
     return waivers
 
 
+def tests_of(row):
+    return row["test"].replace(",", " ").split()
+
+
 def run_tests(tests, rtl, folder):
     """Runs the test modules on Verilator; returns the outcomes of the cases."""
     sim_dir = folder / "sim"
@@ -116,18 +121,20 @@ def apply(row, folder):
 
 
 def run_mutant(row):
+    """Returns killed, survived (its tests ran and passed) or error, and a detail."""
     folder = WORK / row["id"]
     folder.mkdir(parents=True, exist_ok=True)
-    tests = row["test"].replace(",", " ").split()
+    tests = tests_of(row)
     if not tests:
-        return False, "no test named in dv/mutants.tsv"
+        return "error", "no test named in dv/mutants.tsv"
     error = apply(row, folder)
     if error:
-        return False, error
+        return "error", error
     outcomes = run_tests(tests, folder / "rtl", folder)
     if any(outcome in KILLS for outcome in outcomes):
-        return True, f"killed by {' '.join(tests)}"
-    return False, f"{' '.join(tests)}: {', '.join(sorted(set(outcomes)))} (log {folder / 'pytest.log'})"
+        return "killed", f"killed by {' '.join(tests)}"
+    status = "survived" if all(outcome == "passed" for outcome in outcomes) else "error"
+    return status, f"{' '.join(tests)}: {', '.join(sorted(set(outcomes)))} (log {folder / 'pytest.log'})"
 
 
 def main():
@@ -139,9 +146,11 @@ def main():
     args = parser.parse_args()
     if not args.units:
         print("run_mutants: no unit named")
-        print("0 killed, 0 survived")
+        print("0 killed, 0 survived, 0 waived, 0 open")
         return 0
     rows = read_table()
+    waivers = read_waivers()
+    still_open = read_reasons(OPEN)
     failed = False
     chosen = []
     for unit in args.units:
@@ -159,7 +168,7 @@ def main():
         return test, folder, run_tests([test], RTL_DIR, folder)
 
     good_tests = set()
-    tests = sorted({t for row in chosen for t in row["test"].replace(",", " ").split()})
+    tests = sorted({test for row in chosen for test in tests_of(row)})
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for test, folder, outcomes in pool.map(baseline, tests):
             if outcomes and all(outcome == "passed" for outcome in outcomes):
@@ -170,23 +179,21 @@ def main():
                 failed = True
 
     def one(row):
-        tests = set(row["test"].replace(",", " ").split())
+        tests = set(tests_of(row))
         if tests - good_tests:
-            return row, False, f"{' '.join(sorted(tests - good_tests))} fails without a mutant"
+            return row, "error", f"{' '.join(sorted(tests - good_tests))} fails without a mutant"
         return (row, *run_mutant(row))
 
-    waivers = read_waivers()
-    still_open = read_reasons(OPEN)
     killed = survived = waived = known = 0
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for row, kill, detail in pool.map(one, chosen):
-            if kill:
+        for row, status, detail in pool.map(one, chosen):
+            if status == "killed":
                 verdict = "killed"
                 killed += 1
-            elif row["id"] in waivers:
+            elif status == "survived" and row["id"] in waivers:
                 verdict = f"waived ({waivers[row['id']]})"
                 waived += 1
-            elif row["id"] in still_open:
+            elif status == "survived" and row["id"] in still_open:
                 verdict = f"survived, open ({still_open[row['id']]})"
                 known += 1
             else:
