@@ -3,7 +3,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
 from dv.model.cell import BEAT_BYTES, from_beats, decode_header
@@ -190,28 +190,41 @@ class Bench:
         self.log = logging.getLogger("cocotb.bench")
         self.edge = None
         self.cycle = None
-        self.fabric = fabric
-        self.tx = TransmitMonitor(num_ports)
-        self.rx_queues = fabric.queues if fabric is not None else [deque() for _ in range(num_ports)]
-        self.rx = ReceiveDriver(num_ports, self.rx_queues)
-        self.credit = CreditDriver()
-        self.framers = [Framer(port) for port in range(num_ports)]
         self.tready_pattern = [lambda cycle: True] * num_ports
-        self.tready_trace = {}
         self.bvalid_cycles = deque()
         self.read_accept_cycles = deque()
         self.write_accept_cycles = deque()
-        self.irq_trace = []
         self.reset_low_outputs = []
         self.cycle_limit = None
         self.watchdog_tripped = None
         self.waiters = []
-        self.previous_bvalid_done = True
-        self.rx_ready_last = 0
         self.driven = {}
-        self.tx.listeners.append(self._to_fabric)
+        self.agents = []
+        self.reset_edges = None
+        self.reset_cycle = None
+        self.released = None
+        self.clear_traffic(fabric)
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(SuffixedEntity(dut), "s_axil"), dut.clk_i, dut.rst_ni,
                                   reset_active_level=False)
+
+    def clear_traffic(self, fabric=None):
+        """Monitors, drivers and traces as at bring-up, with the given fabric."""
+        self.fabric = fabric
+        self.tx = TransmitMonitor(self.num_ports)
+        self.tx.listeners.append(self._to_fabric)
+        self.rx_queues = fabric.queues if fabric is not None else [deque() for _ in range(self.num_ports)]
+        self.rx = ReceiveDriver(self.num_ports, self.rx_queues)
+        self.credit = CreditDriver()
+        self.framers = [Framer(port) for port in range(self.num_ports)]
+        self.tready_trace = {}
+        self.bvalid_cycles.clear()
+        self.read_accept_cycles.clear()
+        self.write_accept_cycles.clear()
+        self.irq_trace = []
+        self.previous_bvalid_done = True
+        self.rx_ready_last = 0
+        self.ready_drops = []
+        self.ready_rise = {}
 
     # clock and reset
     async def start(self, reset_cycles: int = 8):
@@ -250,6 +263,9 @@ class Bench:
         clock = dut.clk_i
         while True:
             await RisingEdge(clock)
+            if self.reset_edges is not None:
+                await self._reset_edge()
+                continue
             self.edge += 1
             cycle = self.edge - 1
             self.cycle = cycle
@@ -267,6 +283,52 @@ class Bench:
                 for waiter in list(self.waiters):
                     self.waiters.remove(waiter)
                     waiter[1].set()
+
+    async def reset(self, low_edges: int = 8, when=None, tries: int = 0) -> bool:
+        """Asserts rst_ni in the middle of a cycle and releases it after low_edges rising edges.
+
+        The cycle is the first of the next tries + 1 in which when() holds at the falling edge, else the
+        last of them; returns whether when() held. Every valid input is held high while rst_ni is low, so
+        a port that accepted anything would show it. Nothing of the cut cycle is transferred, although the
+        bench sampled it. Cycle numbers start again at the release, and the caller resumes at that edge,
+        before cycle -1 is driven.
+        """
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        held = when is None or when()
+        while not held and tries > 0:
+            tries -= 1
+            await FallingEdge(dut.clk_i)
+            held = when()
+        self.reset_cycle = self.cycle
+        self.reset_edges = low_edges
+        self.released = Event()
+        dut.rst_ni.value = 0
+        for agent in self.agents:
+            agent.reset()
+        for name, value in (("rx_tvalid_i", (1 << self.num_ports) - 1), ("credit_tvalid_i", 1),
+                            ("credit_tdata_i", 0xFF00), ("s_axil_awvalid_i", 1), ("s_axil_wvalid_i", 1),
+                            ("s_axil_arvalid_i", 1), ("s_axil_bready_i", 1), ("s_axil_rready_i", 1)):
+            self._put(name, value)
+        await Timer(CLOCK_NS // 4, unit="ns")
+        await ReadOnly()
+        self._check_reset_outputs(f"as rst_ni fell in cycle {self.reset_cycle}")
+        await self.released.wait()
+        return held
+
+    async def _reset_edge(self):
+        self.reset_edges -= 1
+        if self.reset_edges == 0:
+            self.reset_edges = None
+            self.dut.rst_ni.value = 1
+            for name in ("rx_tvalid_i", "credit_tvalid_i", "s_axil_awvalid_i", "s_axil_wvalid_i",
+                         "s_axil_arvalid_i"):
+                self._put(name, 0)
+            self.edge = -1
+            self.cycle = None
+            self.released.set()
+        await ReadOnly()
+        self._check_reset_outputs("while rst_ni was low")
 
     def _put(self, name, value):
         # inputs are written only when they change, to keep the cycle loop cheap
@@ -289,6 +351,8 @@ class Bench:
         word = self.credit.drive(cycle)
         self._put("credit_tvalid_i", int(word is not None))
         self._put("credit_tdata_i", word or 0)
+        for agent in self.agents:
+            agent.drive(cycle)
 
     def _sample(self, cycle):
         dut = self.dut
@@ -310,7 +374,15 @@ class Bench:
                                             (self.rx.last >> port) & 1)
         self.rx.sample(cycle, rx_ready)
         self.rx_ready_last = rx_ready
-        self.credit.sample(cycle, self.driven.get("credit_tvalid_i", 0), value_of(dut.credit_tready_o))
+        credit_ready = value_of(dut.credit_tready_o)
+        self.credit.sample(cycle, self.driven.get("credit_tvalid_i", 0), credit_ready)
+        ready = rx_ready | (credit_ready << self.num_ports)
+        if cycle >= INIT_CYCLES and ready != (1 << (self.num_ports + 1)) - 1 and len(self.ready_drops) < 20:
+            self.ready_drops.append((cycle, ready))
+        if ready and len(self.ready_rise) <= self.num_ports:
+            for bit in range(self.num_ports + 1):
+                if (ready >> bit) & 1:
+                    self.ready_rise.setdefault(bit, cycle)
 
         # register port handshakes
         bvalid = value_of(dut.s_axil_bvalid_o)
@@ -323,6 +395,8 @@ class Bench:
             self.write_accept_cycles.append(cycle)
         if value_of(dut.irq_o):
             self.irq_trace.append(cycle)
+        for agent in self.agents:
+            agent.sample(cycle)
 
     def _to_fabric(self, record):
         if self.fabric is None:

@@ -54,12 +54,22 @@ class JtgEnv(uvm_env):
             self.window = self.window or params >> 24
             self.bench.flows_per_port = self.flows_per_port
             self.fabric.window = self.window
+        self.new_models()
+
+    def new_models(self):
         self.timebase = TimeBase()
         self.emitter = Emitter(self.num_ports, self.flows_per_port)
         self.emitter.tready = lambda port, cycle: (self.bench.tready_trace.get(cycle, 0) >> port) & 1
         self.analyzer = Analyzer(self.num_ports, self.flows_per_port, self.window, self.timebase)
         self.tx_corr = [0] * self.num_ports
         self.sent_flows = set()
+
+    def renew(self):
+        """A fresh fabric, bench traffic state and models, for the block as it comes out of a reset."""
+        settings = ConfigDB().get(self, "", "FABRIC") if ConfigDB().exists(self, "", "FABRIC") else FabricSettings()
+        self.fabric = Fabric(self.num_ports, self.window, seed=self.seed, settings=settings)
+        self.bench.clear_traffic(self.fabric)
+        self.new_models()
 
 
 class JtgTest(uvm_test):
