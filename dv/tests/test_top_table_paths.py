@@ -79,6 +79,16 @@ class TablePaths(JtgTest):
             board.expect(words == want.to_words(), f"profile entry {index} after the apply: {words}, expected"
                                                     f" {want.to_words()[:8]}")
 
+        # the error and busy bits of TBL_CMD are read only
+        await regs.write("TBL_INDEX", 0)
+        await regs.write("TBL_CMD", regs.map.table("SLIP") | regs.map.mask("TBL_CMD", "ERROR") | regs.map.mask("TBL_CMD", "BUSY"))
+        for _ in range(20):
+            command = await regs.read("TBL_CMD")
+            if not command & regs.map.mask("TBL_CMD", "BUSY"):
+                break
+        board.expect(command == regs.map.table("SLIP"), f"TBL_CMD {command:#x} after a write with its read-only bits set")
+        board.expect(not await regs.read("ERR"), "ERR set by a write of the read-only bits of TBL_CMD")
+
         # receive flow: a write sets next and every bitmap bit
         await self.write_rx_flow(300, 0x8000_0001)
         words = await regs.table_read("RX_FLOW", 300)
@@ -95,7 +105,25 @@ class TablePaths(JtgTest):
         self.bench.tready_pattern[0] = lambda cycle: cycle % 3 != 0
         n0 = await self.start_run(lead=100)
         await self.bench.wait_cycle(n0 + 300)
-        await self.drain(stop_at=self.cycle + 20)
+
+        # stop, then FLUSHING until the scheduler is clear and RUNNING falls with it
+        fire = await self.stop_run(self.cycle + 20)
+        running = regs.map.mask("STATUS", "RUNNING")
+        flushing = regs.map.mask("STATUS", "FLUSHING")
+        seen = []
+        while True:
+            status, accepted = await regs.read_timed("STATUS")
+            seen.append((accepted, status & (running | flushing)))
+            if not status & running or accepted > fire + self.env.flows_per_port + 1100:
+                break
+        end = self.env.flows_per_port + 1040
+        board.expect(any(bits & flushing for _, bits in seen), "STATUS.FLUSHING never seen after the stop")
+        board.expect(not seen[-1][1], f"STATUS {seen[-1][1]:#x} in cycle {seen[-1][0]}, {seen[-1][0] - fire} after the stop")
+        board.expect(all(accepted <= fire + end for accepted, bits in seen if bits),
+                     f"RUNNING or FLUSHING set more than {end} cycles after the stop in cycle {fire}")
+        board.expect(all(bits & running for accepted, bits in seen if accepted <= fire),
+                     "RUNNING clear before the stop fired")
+        await self.drain()
         self.replay()
         self.check_transmit()
         await self.check_flows({flow: config})
