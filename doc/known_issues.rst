@@ -86,10 +86,26 @@ Verification
    * - No test reaches a cell delayed by more than 2^31 cycles
      - The run cycle counter starts at zero and such a test would take seconds of
        simulated time. The design compares 48-bit cycles throughout.
-   * - Reset tests are not written
-     - Reset in mid-traffic and an access in the first cycle after reset on every
-       port are not tested. ``test_control`` checks the first cycle of the
-       receivers and the sideband after the initialization sweep.
+   * - ``ERR.LATE_MERGE`` is never raised at the top level
+     - Misdelivery beyond the limit, back to back from one and from three ports
+       and in bursts of 4 to 64 cells, gave overruns or no error at all. Its mask,
+       interrupt and clear are therefore not tested, and ``test_top_errors`` only
+       checks that the bit agrees with the ``LATE_MERGE`` counters.
+   * - ``ERR.SLOW_OVERRUN`` is raised only with four ports
+     - With two ports, one port misdelivering at line rate stays within what the
+       bank takes, so the two-port set of ``test_top_errors`` does not mask or
+       clear this bit.
+   * - The first register access after reset is not pinned to a cycle
+     - The register port may accept from cycle 0, and the design first accepts
+       in cycle 1. ``test_top_reset`` requires only that an access presented in
+       cycle 0 completes with ``OKAY`` and takes effect.
+   * - ``irq_o`` is checked within four cycles of a register write
+     - The specification gives no cycle in which an ``ERR`` or ``ERR_MASK`` write
+       takes effect, so ``test_top_errors`` allows four cycles after ``BVALID``.
+   * - Verilator in CI runs no top-level test with eight ports or 512 flows
+     - Those configurations are not the first parameter set of any top-level
+       module. The simulator runs them in ``test_top_rx_misdelivery``,
+       ``test_top_rx_snapshot`` and ``test_top_reset``.
    * - The slow-path proof is bounded to 12 cycles
      - A full proof did not converge. Waiting-time bounds are checked only in
        simulation.

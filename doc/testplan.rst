@@ -60,7 +60,13 @@ not exist.
      - Role
    * - ``Bench``
      - Clock, reset, cycle loop, ``tready`` patterns, receive and credit
-       drivers, transmit and receive monitors, cycle watchdog.
+       drivers, transmit and receive monitors, cycle watchdog. It can assert
+       ``rst_ni`` in the middle of a cycle and number cycles again from the
+       release.
+   * - ``CycleAxiLite``
+     - AXI4-Lite master driven from the cycle loop, for tests that present a
+       register access in a chosen cycle or hold a response back. It takes the
+       place of the cocotbext-axi master in those tests.
    * - ``Registers``
      - Register and table access by name. It records the cycle in which
        ``BVALID`` was first asserted for every write and the cycle in which
@@ -96,7 +102,8 @@ Features and tests
 ------------------
 
 Top-level tests are in ``dv/tests`` and run with ``NUM_PORTS = 2``,
-``FLOWS_PER_PORT = 256`` and ``WINDOW = 64``.
+``FLOWS_PER_PORT = 256`` and ``WINDOW = 64`` unless the parameter range below
+names them.
 
 .. list-table::
    :header-rows: 1
@@ -107,7 +114,15 @@ Top-level tests are in ``dv/tests`` and run with ``NUM_PORTS = 2``,
    * - Reset values, outputs low in reset, ``INIT_DONE`` and receiver
        ``tready`` from cycle 1,024
      -
-     - ``test_top_registers``
+     - ``test_top_registers``, ``test_top_reset``
+   * - Reset in mid-traffic, every valid and ready output low from the
+       moment ``rst_ni`` falls, reset values, tables and traffic afterwards as
+       after a first reset
+     -
+     - ``test_top_reset``
+   * - An access on every port presented in cycle 0 and in cycle 1,024
+     -
+     - ``test_top_reset``
    * - Register access, writable bits, ``SLVERR`` for undecoded addresses and
        absent ports
      - ``test_register_header_matches_register_map``
@@ -163,6 +178,19 @@ Top-level tests are in ``dv/tests`` and run with ``NUM_PORTS = 2``,
    * - Writes to read-only tables, statistics clear, run cycle readout
      -
      - ``test_top_cov_tables``
+   * - Index range and unused words of every table, the read-only bits of
+       ``TBL_CMD``, a shadow profile write during the refill, ``FLUSHING``
+       after a stop, slip counters and next sequence after an entry write
+     -
+     - ``test_top_table_paths``
+   * - Every ``ERR`` bit raised by its own cause, ``IRQ_STATUS``, ``irq_o``
+       under each mask, write 1 to clear bit by bit
+     -
+     - ``test_top_errors``
+   * - A read and a write of one register in the same cycle, writes to
+       read-only registers, a credit ceiling lowered below the counter
+     -
+     - ``test_top_register_pairs``
    * - Stop, flush and ``RUNNING``
      - ``test_stop_chooses_nothing_after``
      - every traffic test
@@ -172,6 +200,55 @@ Top-level tests are in ``dv/tests`` and run with ``NUM_PORTS = 2``,
    * - Resynchronization
      - ``test_resync_reloads_counters``
      - ``test_top_profiles``
+
+Reset
+-----
+
+``test_top_reset`` runs two lives of the block. In the first, every receiver,
+the sideband and the register port (a read and a write) are presented a
+transfer in cycle 1,024. The receivers and the sideband must take it in that
+cycle, and the read of ``STATUS`` must show ``INIT_DONE`` exactly when it is
+accepted in cycle 1,024 or later. A run is then started with both flows of each
+port loading it near line rate, and a snapshot, a stop far in the future, an
+unmasked error and changed corrections, time base and histogram settings are
+left behind. ``rst_ni`` falls in the middle of a cycle in which every
+transmitter and one receiver are inside a cell, a credit return is presented,
+a table command is busy and a register read and write each wait on a held-back
+response. From that moment until cycle 0 every valid and ready output and
+``irq_o`` must be low, while every valid input is held high. Cells completed
+before the reset must equal the model run up to the cut cycle.
+
+In the second life the same transfers are presented in cycle 0. The receivers
+and the sideband must take them in cycle 1,024 and not before, and the read
+presented in cycle 1,023 must show ``INIT_DONE`` clear. Every register must
+hold its reset value and every table entry the first life touched must read as
+the sweep leaves it. The same traffic then runs and is checked against a fresh
+model. The register port may accept from cycle 0, so the test requires only
+that the early accesses complete with ``OKAY`` and take effect.
+
+Parameter range
+---------------
+
+Each configuration of the Makefile runs at least one top-level test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``NUM_PORTS``, ``FLOWS_PER_PORT``, ``WINDOW``
+     - Top-level tests
+   * - 2, 256, 64
+     - every top-level test but ``test_top_rx_misdelivery``
+   * - 2, 64, 32
+     - ``test_top_rx_corners``
+   * - 4, 256, 128
+     - ``test_top_rx_classes``, ``test_top_rx_corners``,
+       ``test_top_rx_misdelivery``
+   * - 4, 64, 64
+     - ``test_top_reset``, ``test_top_errors``
+   * - 2, 512, 128
+     - ``test_top_reset``
+   * - 8, 512, 64
+     - ``test_top_rx_misdelivery``, ``test_top_rx_snapshot``
 
 Corner cases
 ------------
