@@ -115,9 +115,9 @@ names them.
        ``tready`` from cycle 1,024
      -
      - ``test_top_registers``, ``test_top_reset``
-   * - Reset in mid-traffic, every valid and ready output low from the
-       moment ``rst_ni`` falls, reset values, tables and traffic afterwards as
-       after a first reset
+   * - Reset in mid-traffic and during the sweep, every valid and ready
+       output low from the moment ``rst_ni`` falls, reset values, tables and
+       traffic afterwards as after a first reset
      -
      - ``test_top_reset``
    * - An access on every port presented in cycle 0 and in cycle 1,024
@@ -225,6 +225,12 @@ hold its reset value and every table entry the first life touched must read as
 the sweep leaves it. The same traffic then runs and is checked against a fresh
 model. The register port may accept from cycle 0, so the test requires only
 that the early accesses complete with ``OKAY`` and take effect.
+
+A second case asserts ``rst_ni`` in cycle 512 of the sweep, while a receive
+flow write waits for ``INIT_DONE`` and a cell and a credit return wait for
+``tready``. The sweep must start again in full, with ``INIT_DONE`` clear
+before cycle 1,024 and the receivers and the sideband ready from cycle 1,024
+after the new release, and the waiting write must be lost.
 
 Parameter range
 ---------------

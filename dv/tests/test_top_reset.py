@@ -333,3 +333,58 @@ class ResetInTraffic(JtgTest):
             for index in range(0, HIST_BINS, 9):
                 count = (await regs.table_read("HIST_SNAP", HIST_BINS * port + index, 1))[0]
                 board.expect(count == 0, f"{when}: snapshot histogram {port} bin {index} {count}")
+
+
+@pyuvm.test()
+class ResetDuringSweep(JtgTest):
+    """Reset while the sweep runs and a table write waits for it; the sweep starts again in full."""
+
+    CYCLE_LIMIT = 4_000
+    SEED = 19
+
+    async def bring_up_and_run(self, env):
+        silence(env.bench.axil)
+        self.driver = CycleAxiLite(env.bench)
+        env.bench.axil = self.driver
+        env.regs.axil = self.driver
+        await super().bring_up_and_run(env)
+
+    async def scenario(self):
+        env = self.env
+        regs = self.regs
+        bench = self.bench
+        board = self.scoreboard
+        tag = env.flows_per_port + 5
+        busy = regs.map.mask("TBL_CMD", "BUSY")
+
+        # a receive flow write held by the sweep, and a cell and a credit return waiting for tready
+        await regs.write("TBL_DATA", 0x0BAD_0001, index=0)
+        await regs.write("TBL_INDEX", tag)
+        await regs.write("TBL_CMD", regs.map.table("RX_FLOW") | regs.map.mask("TBL_CMD", "WRITE"))
+        board.expect(await regs.read("TBL_CMD") & busy, "a table write during the sweep did not wait")
+        injector = Injector(bench, env.timebase, env.flows_per_port, seed=self.SEED)
+        injector.cell(1, bench.cycle + 4, tag, 0, 64)
+        bench.credit.add(bench.cycle + 4, 0, 2, 1)
+        await bench.wait_cycle(INIT_CYCLES // 2)
+        await bench.reset(RESET_LOW_EDGES)
+        board.notes.append(f"reset asserted in cycle {bench.reset_cycle} of the sweep")
+
+        env.renew()
+        edge = self.driver.issue_read(regs.address("STATUS"), INIT_CYCLES - 1)
+        await edge.done.wait()
+        init_done = regs.map.mask("STATUS", "INIT_DONE") if edge.accepted >= INIT_CYCLES else 0
+        board.expect(edge.resp == OKAY and edge.value == init_done,
+                     f"STATUS {edge.value:#x} read in cycle {edge.accepted} of the new sweep")
+        await bench.wait_cycle(INIT_CYCLES + 20)
+        ports = env.num_ports
+        for bit in range(ports + 1):
+            name = f"rx_tready_o[{bit}]" if bit < ports else "credit_tready_o"
+            rise = bench.ready_rise.get(bit)
+            board.expect(rise == INIT_CYCLES, f"{name} first high in cycle {rise} after the reset, expected {INIT_CYCLES}")
+        board.expect(await regs.read("TBL_CMD") == 0, "TBL_CMD not at its reset value")
+        words = await regs.table_read("RX_FLOW", tag, 3)
+        board.expect(words == [0, 0xFFFF_FFFF, 0xFFFF_FFFF], f"receive flow {tag} after the new sweep {words}")
+        board.expect(await regs.read("CREDIT_COUNT", port=0, channel=2) == 0, "CREDIT_COUNT[0][2] after the reset")
+        board.expect(not bench.reset_low_outputs, f"outputs high in reset: {bench.reset_low_outputs[:3]}")
+        for text in self.driver.errors[:5]:
+            board.error(text)
