@@ -57,7 +57,9 @@ software is [sw/jtg_regs.h](sw/jtg_regs.h).
 | Receive verifier: framing, header, CRC, bit errors, latency with epoch correction | `test_builder_verifier`, `test_top_classes`, `test_top_rx_classes` |
 | Sequence checker: window of 32, 64 or 128, arrival-order merge with the misdelivery slow path | `test_checker`, `test_top_rx_corners`, `test_top_rx_misdelivery` |
 | Statistics: per-flow counters, latency histogram, port counters, snapshot at a programmed time | `test_stats`, `test_top_snapshot`, `test_top_rx_snapshot` |
-| Register file and indirect tables | `test_control`, `test_top_registers` |
+| Register file and indirect tables | `test_control`, `test_top_registers`, `test_top_register_pairs`, `test_top_table_paths` |
+| Sticky errors, error mask and `irq_o` | `test_control`, `test_top_errors` |
+| Reset in mid-traffic and during the initialization sweep, first cycle of every port after reset and after the sweep | `test_top_reset` |
 
 ## Running
 
