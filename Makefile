@@ -28,7 +28,7 @@ SDC := $(ROOT)/syn/$(TOP).sdc
 # PARAMETER_SETS must name one of them. The tested range is NUM_PORTS 2 4 8,
 # FLOWS_PER_PORT 64 256 512, WINDOW 32 64 128; this set covers each value.
 PARAM_NAMES := NUM_PORTS FLOWS_PER_PORT WINDOW
-CONFIGS := 8_512_64 2_64_32 4_256_128 2_512_128 4_64_64 2_256_64
+CONFIGS := 8_512_64 2_64_32 4_256_128 2_512_128 4_64_64 2_256_64 8_512_32 8_512_128
 DEFAULT_CONFIG := $(firstword $(CONFIGS))
 ELAB_CONFIGS := $(DEFAULT_CONFIG) 2_64_32
 # -G words of one configuration
