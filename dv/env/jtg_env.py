@@ -125,7 +125,8 @@ class JtgTest(uvm_test):
     # programming, mirrored into the model
     async def write_profile(self, index: int, profile: Profile):
         await self.regs.table_write("PROFILE", index, profile.to_words()[:8])
-        self.model.write_profile(index, profile)
+        # performed by now; the model takes it in this cycle, so a later apply in mid-run sees it
+        self.model.write_profile(index, profile, self.cycle)
 
     async def apply_profiles(self, time: int = 0):
         await self.regs.write64("APPLY_TIME_LO", time)

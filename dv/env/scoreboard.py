@@ -71,7 +71,8 @@ class Scoreboard(uvm_component):
         return f"{len(offsets)} bytes from byte {first} ({region}): {data[first]:#04x}, model {want[first]:#04x}"
 
     def check_not_early(self, emitter, observed):
-        due = {(cell.tag, cell.seq): emitter.absolute(cell.due) for cell in emitter.sent}
+        # cells of an earlier run count from that run's first cycle
+        due = {(cell.tag, cell.seq): cell.origin + cell.due for cell in emitter.sent}
         for port in range(emitter.num_ports):
             for record in observed[port]:
                 header = decode_header(record["data"])

@@ -132,6 +132,7 @@ class TxCell:
     ideal: int
     gap: int
     generation: int
+    origin: int = 0
     formed: int = 0
     placed: int = 0
     order: int = 0
@@ -236,6 +237,7 @@ class Emitter:
         self.pending_applies = []
         self.pending_resyncs = []
         self.pending_writes = []
+        self.pending_profile_writes = []
         self.order = 0
 
         # inputs per cycle
@@ -274,8 +276,12 @@ class Emitter:
         state.generation += 1
         state.restart_profile(self.active[config.profile & 63])
 
-    def write_profile(self, index: int, profile: Profile) -> None:
-        self.shadow[index] = replace(profile)
+    def write_profile(self, index: int, profile: Profile, cycle: int = None) -> None:
+        """A shadow entry write, at once or in the step of cycle when one is given."""
+        if cycle is None:
+            self.shadow[index] = replace(profile)
+        else:
+            self.pending_profile_writes.append((cycle, index, replace(profile)))
 
     def schedule_start(self, cycle: int) -> None:
         self.pending_starts.append(cycle)
@@ -311,7 +317,7 @@ class Emitter:
         cell = TxCell(
             flow=flow, port=flow // self.flows_per_port, channel=state.config.channel & 7,
             tag=state.config.tag & 0xFFFF, seq=state.next_seq, length=length,
-            ideal=ideal & IDEAL_MASK, gap=gap, generation=state.generation, formed=formed,
+            ideal=ideal & IDEAL_MASK, gap=gap, generation=state.generation, origin=self.n0, formed=formed,
         )
         cell.kind = profile.kind
         state.next_seq = (state.next_seq + 1) & MASK32
@@ -334,6 +340,9 @@ class Emitter:
     def step(self) -> None:
         cycle = self.cycle
         returned_now = self.returns.get(cycle, [])
+
+        for when, index, profile in [entry for entry in self.pending_profile_writes if entry[0] == cycle]:
+            self.shadow[index] = profile
 
         if cycle in self.pending_applies:
             self.active, self.shadow = self.shadow, [replace(profile) for profile in self.shadow]
