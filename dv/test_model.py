@@ -373,6 +373,18 @@ def test_stop_chooses_nothing_after():
     assert not emitter.running
 
 
+def test_second_run_continues_the_sequence():
+    emitter = make_emitter()
+    set_profile(emitter, 0, Profile(length=64, a=cycles(10)))
+    emitter.write_flow(0, FlowConfig(enable=True, initial_seq=7))
+    emitter.schedule_start(0)
+    emitter.schedule_stop(32 + 28)
+    emitter.schedule_start(300)
+    emitter.run_until(300 + 32 + 25)
+    # the cell formed before the stop was never sent, so the second run starts with its number
+    assert [cell.seq for cell in emitter.sent] == [7, 8, 9, 10, 11, 12, 13]
+
+
 def test_flow_write_drops_cell():
     emitter = make_emitter()
     set_profile(emitter, 0, Profile(length=64, a=cycles(10)))

@@ -563,6 +563,16 @@ class Emitter:
 
     def _flush(self) -> None:
         self.running = False
+        # a cell that was formed but never sent gives its sequence number back, so a flow's sent
+        # cells stay gapless across runs, as the cell count identity of the sequence checker needs
+        waiting = [cell for _, cell in self.pending_cells]
+        for port in self.ports:
+            for channel in range(NUM_CHANNELS):
+                waiting += [entry[2] for entry in port.wheel[channel]] + port.holding[channel] + list(port.late[channel])
+        for cell in waiting:
+            state = self.flows[cell.flow]
+            if cell.generation == state.generation:
+                state.next_seq = cell.seq
         for port in self.ports:
             port.wheel = [[] for _ in range(NUM_CHANNELS)]
             port.holding = [[] for _ in range(NUM_CHANNELS)]
