@@ -42,7 +42,23 @@ Function
      - Reason
    * - A starvation timer can restart one cycle early
      - A channel's offer drops for one cycle after a wheel-queue pop while the
-       next head is read, which ends the starving run one cycle early.
+       next head is read, so a starving run that begins right after a choice
+       starts one cycle late. ``test_top_starvation`` fails on its two episodes
+       of this kind, with ``irq_o`` one cycle later than the specification gives.
+   * - A ramp that takes over a flow at a profile apply starts from the wrong gap
+     - A flow that ran on/off bursts and is switched to a ramp by an apply forms
+       its first ramp cell as if its ramp gap were already ``max(G + STEP, B)``.
+       The specification keeps the ramp gap in the flow's profile state from run
+       start (the ``A`` of its first profile), and the model uses that value.
+       ``test_top_full_ports`` (``WholePortsAndMidRunApply``) fails from that cell
+       on. The specification says nothing further on a change of kind at an
+       apply, so it may be read the other way.
+   * - A second run skips one sequence number of every flow
+     - At run stop each flow's cell in the scheduler is discarded after its
+       sequence number was taken, and the next run starts with the number after
+       it. The receiver then counts a cell as lost that was never sent, which
+       breaks the cell count identity of the sequence checker.
+       ``test_top_time_steps`` (``SecondRunAfterStop``) fails on it.
    * - Checker queue throughput
      - A pop that leaves two entries can be followed by a cycle without a valid
        head. The bank load stays within its budget, but the queue does not
@@ -80,9 +96,26 @@ Verification
      - A run of 19 of its 22 cases gave 99.6% of lines and 98.7% of branches
        with the exclusions of ``dv/coverage_exclusions.txt``. The cover points
        of ``dv/tb/jtg_cover_binds.sv`` have no hit counts yet.
-   * - Full-default runs use one window size
-     - The eight-port, 512-flow tests run with ``WINDOW`` 64 only. Windows 32 and
-       128 are tested with two and four ports.
+   * - Only one full-default test runs every window size
+     - ``test_top_rx_misdelivery`` runs eight ports and 512 flows with ``WINDOW``
+       32, 64 and 128. ``test_top_rx_snapshot`` runs the default configuration
+       with ``WINDOW`` 64 only.
+   * - The set cycle of ``ERR.CREDIT_STARVED`` follows from a reading of the
+       specification
+     - The Credit manager section says the error is set when the timer reaches
+       the timeout. ``test_top_starvation`` takes the timer as a register, so the
+       bit reads 1 two cycles after the N-th starving cycle. The section does not
+       name that cycle itself.
+   * - Receive impairment runs are short
+     - ``test_top_rx_classes`` runs 3,200 cycles of traffic on two and four ports,
+       not tens of thousands. The long transmit runs are ``test_top_rate`` (about
+       30,000 cycles a test) and ``test_top_full_ports`` (12,000 cycles on four
+       ports of 256 flows).
+   * - Meetings of a software write with credit traffic are not tested at the top
+     - A ``CREDIT_INIT`` or ``RESYNC`` write in the cycle of a return, a choice or
+       a sideband transfer for a quiescing port is covered by ``test_credit``
+       only. The model takes a ``CREDIT_INIT`` write at once, so a top-level test
+       would write it only while no run is active.
    * - No test reaches a cell delayed by more than 2^31 cycles
      - The run cycle counter starts at zero and such a test would take seconds of
        simulated time. The design compares 48-bit cycles throughout.

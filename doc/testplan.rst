@@ -95,8 +95,10 @@ Checks made in every traffic test
 Features and tests
 ------------------
 
-Top-level tests are in ``dv/tests`` and run with ``NUM_PORTS = 2``,
-``FLOWS_PER_PORT = 256`` and ``WINDOW = 64``.
+Top-level tests are in ``dv/tests``. Most run with ``NUM_PORTS = 2``,
+``FLOWS_PER_PORT = 256`` and ``WINDOW = 64``. ``test_top_full_ports`` and
+several receive tests also run with four ports, and ``test_top_rx_misdelivery``
+runs the default eight ports with 512 flows at each window size.
 
 .. list-table::
    :header-rows: 1
@@ -125,6 +127,13 @@ Top-level tests are in ``dv/tests`` and run with ``NUM_PORTS = 2``,
    * - Constant rate at several rates and lengths, length clamping
      - ``test_constant_rate_exact_cycles``, ``test_fractional_gap``
      - ``test_top_constant_rate``
+   * - Rate over every window of 10,000 cells
+     -
+     - ``test_top_rate``
+   * - Every flow of four ports, collisions in one slot and overlapping
+       cells, a profile apply in mid-run with and without a change of kind
+     -
+     - ``test_top_full_ports``
    * - Back-to-back cells with zero slip
      - ``test_back_to_back_*``
      - ``test_top_back_to_back``
@@ -143,6 +152,13 @@ Top-level tests are in ``dv/tests`` and run with ``NUM_PORTS = 2``,
        starvation
      - ``test_credit_*``
      - ``test_top_credits``
+   * - A return and a choice on one counter in one cycle, at the ceiling and
+       below it
+     -
+     - ``test_top_credit_recovery``
+   * - Cycle of ``ERR.CREDIT_STARVED``, one error per episode
+     -
+     - ``test_top_starvation``
    * - Verifier classes, CRC status, payload bit errors
      - ``test_error_classes``, ``test_framer_overlong_discards_rest``
      - ``test_top_classes``, ``test_top_rx_classes``
@@ -156,7 +172,15 @@ Top-level tests are in ``dv/tests`` and run with ``NUM_PORTS = 2``,
    * - Latency with corrections and epoch correction, stale cells, histograms
      - ``test_latency_epoch_correction``, ``test_stale_epoch_and_clamp``,
        ``test_histogram_bins``
-     - ``test_top_latency``
+     - ``test_top_latency``, ``test_top_time_steps``
+   * - Steps applied while a first beat waits on ``tready``, cells held across
+       three steps (corrected) and four (stale)
+     -
+     - ``test_top_time_steps``
+   * - Programmed start and stop whose firing cycles move with increment
+       writes, and a second run after a stop
+     - ``test_second_run_continues_the_sequence``
+     - ``test_top_time_steps``
    * - Snapshot contents, ``SNAP_DONE`` and ``SNAP_REFUSED``
      - ``test_snapshot_before_cycle``
      - ``test_top_snapshot``, ``test_top_rx_snapshot``
@@ -169,9 +193,10 @@ Top-level tests are in ``dv/tests`` and run with ``NUM_PORTS = 2``,
    * - Flow entry write during a run
      - ``test_flow_write_drops_cell``
      - ``test_top_cov_flow_write``
-   * - Resynchronization
+   * - Resynchronization, with returns counted during ``DRAIN`` and one
+       discarded in the load cycle
      - ``test_resync_reloads_counters``
-     - ``test_top_profiles``
+     - ``test_top_profiles``, ``test_top_credit_recovery``
 
 Corner cases
 ------------
@@ -198,4 +223,44 @@ Corner cases
        cycle. A second snapshot fires during the copy and must be refused.
    * - A whole port's flows due in one slot while their channel has no credit
      - In ``test_top_credits`` 32 flows on channel 2 fall due in the same cycle
-       with four credits, and again while every return is held back.
+       with four credits, and again while every return is held back. In
+       ``test_top_full_ports`` all 256 flows of port 1 fall due in one cycle on a
+       channel with 16 credits while every return is held back until run cycle 900.
+
+Measured targets
+----------------
+
+The rate target is checked by ``test_top_rate``. Cell ``k`` of a flow has the ideal
+time ``I_k`` that the test computes from the gap of its profile kind. The exact
+span of the 10,000 cells from ``k`` is ``I_{k+10,000} - I_k``. A window opens at the
+observed first-beat accept cycle of cell ``k`` and lasts that span, and its exact
+count is 10,000 cells. The test counts the observed accepts in every such window of
+each flow and requires the count to lie within one cell of 10,000. Each flow sends
+10,300 cells of 64 bytes with ``tready`` high and credit to spare, one flow a port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Profile
+     - Gaps (cycles)
+     - Exact span of 10,000 cells
+   * - constant rate
+     - 2.7183
+     - 10,000 ``A``
+   * - on/off bursts of 4
+     - 2.0 within a burst, 5.4366 after it
+     - 7,500 ``A`` + 2,500 ``B``
+   * - ramp down, then held
+     - 6.0 falling by 0.25 to 2.2361
+     - the sum of the ramp gaps, then ``B`` a cell
+   * - ramp up, then held
+     - 2.0 rising by 0.0078125 to 2.6458
+     - the sum of the ramp gaps, then ``B`` a cell
+
+The starvation error is checked to the cycle by ``test_top_starvation``. A
+starvation timer, like a credit counter, holds in cycle ``c + 1`` what cycle ``c``
+made of it. After the N-th consecutive starving cycle ``e`` it holds N in cycle
+``e + 1``, which sets ``ERR.CREDIT_STARVED`` in that cycle. ``ERR`` reads the bit from
+cycle ``e + 2``, and ``irq_o`` with the bit unmasked is high from cycle ``e + 3``. The
+test observes ``irq_o`` because it shows the cycle directly, and it also polls
+``ERR`` around the first episode.

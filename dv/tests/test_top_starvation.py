@@ -7,7 +7,7 @@ from dv.model.fabric import FabricSettings
 PARAMETER_SETS = [dict(NUM_PORTS=2, FLOWS_PER_PORT=256, WINDOW=64)]
 TIMEOUT_S = 600
 
-# The timer, like the credit counter, holds in cycle c + 1 what cycle c made of it. After the
+# the timer, like the credit counter, holds in cycle c + 1 what cycle c made of it. After the
 # N-th consecutive starving cycle e it holds N in cycle e + 1, which sets ERR.CREDIT_STARVED in
 # that cycle. ERR then reads 1 from cycle e + 2, and irq_o, registered from ERR & ERR_MASK, is
 # high from cycle e + 3.

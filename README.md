@@ -49,11 +49,11 @@ software is [sw/jtg_regs.h](sw/jtg_regs.h).
 | Feature | Checked by |
 |---|---|
 | Cell format: header with CRC-16 check, PRBS31 payload, zlib CRC-32 trailer, 64 to 256 bytes | `test_builder_verifier`, every top-level test |
-| Emission rule: two-level timing wheel (1,024 fine and 1,024 coarse slots), wheel, holding and late queues per channel, choice two cycles ahead, each first-beat accept cycle equal to the model's | `test_sched`, `test_top_constant_rate`, `test_top_back_to_back`, `test_top_profiles` |
+| Emission rule: two-level timing wheel (1,024 fine and 1,024 coarse slots), wheel, holding and late queues per channel, choice two cycles ahead, each first-beat accept cycle equal to the model's | `test_sched`, `test_top_constant_rate`, `test_top_back_to_back`, `test_top_profiles`, `test_top_full_ports` |
 | Profiles: constant, on/off bursts, linear ramp, uniform random, credit-paced, 48.24 ideal times, shadow tables applied at a programmed time | `test_sched`, `test_top_profiles` |
 | Per-flow slip statistics | `test_sched`, top-level tests (slip table against the model) |
-| Credits: counters, sideband, overflow, starvation, quiesce and resynchronize | `test_credit`, `test_top_credits`, `test_top_profiles` |
-| Time base: 32.32 increment, step adjust with epochs, corrections, programmed-time events | `test_timebase`, `test_control`, `test_top_latency` |
+| Credits: counters, sideband, overflow, starvation, quiesce and resynchronize | `test_credit`, `test_top_credits`, `test_top_credit_recovery`, `test_top_starvation`, `test_top_profiles` |
+| Time base: 32.32 increment, step adjust with epochs, corrections, programmed-time events | `test_timebase`, `test_control`, `test_top_latency`, `test_top_time_steps` |
 | Receive verifier: framing, header, CRC, bit errors, latency with epoch correction | `test_builder_verifier`, `test_top_classes`, `test_top_rx_classes` |
 | Sequence checker: window of 32, 64 or 128, arrival-order merge with the misdelivery slow path | `test_checker`, `test_top_rx_corners`, `test_top_rx_misdelivery` |
 | Statistics: per-flow counters, latency histogram, port counters, snapshot at a programmed time | `test_stats`, `test_top_snapshot`, `test_top_rx_snapshot` |
@@ -87,6 +87,7 @@ Parameters are `NUM_PORTS` (2, 4, 8), `FLOWS_PER_PORT` (64 to 512) and `WINDOW`
 | Target | Result | Measured by |
 |---|---|---|
 | First beat accepted 0 or 1 cycle after its ideal time, with credit and no collision | every accept cycle equal to the model's, zero slip for a flow at gap equal to its cell time | `make test` (`test_top_constant_rate`, `test_top_back_to_back`) |
+| Over any 10,000 consecutive cells a flow is within one cell of its exact count | worst deviation one cell (+1) over every 10,000-cell window, with a span error under one cycle; 0 cells for constant rate at gap 2.7183, +1 for on/off bursts and for ramps held at their limit | `make test` (`test_top_rate`) |
 | Every recorded slip matches the model | slip table equal to the model on every flow of every top-level transmit test | `make test` |
 | Eight ports, back-to-back 64-byte cells, one cell in eight misdelivered, no overrun, no unclassified cell | met on the default configuration, with aligned bursts | `make test` (`test_top_rx_misdelivery`) |
 | Every latency equal to the model's to the 2^-16 ns unit, including across a step | met | `make test` (`test_top_latency`, `test_top_rx_classes`) |
