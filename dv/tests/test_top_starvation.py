@@ -19,7 +19,10 @@ DUE_IDLE = 40
 DUE_ONE = 300
 DUE_POP = 600
 RETURN_AT = 900
+DUE_STALE = 1100
+TIMEOUT_STALE = 120
 CROWD = (20, 21, 22)
+STALE = (20, 21)
 
 
 @pyuvm.test()
@@ -29,6 +32,9 @@ class StarvationToTheCycle(JtgTest):
     Port 0 channel 5 has no credit and one cell due in run cycle 40. Port 1 channel 0 has
     timeout 1. Port 0 channel 2 has one credit for three cells due together, so its starving run
     starts in the cycle after the pop of the first, and again after a single returned credit.
+    Port 1 channel 4 has no credit and two cells due together, and the flow entry of the head is
+    rewritten while it starves. Without credit the stale head is never chosen, so it is not
+    dropped and the run goes on.
     """
 
     CYCLE_LIMIT = 20_000
@@ -49,11 +55,14 @@ class StarvationToTheCycle(JtgTest):
         }
         for flow in CROWD:
             flows[flow] = FlowConfig(enable=True, tag=flow, channel=2, start_offset=DUE_POP)
+        for flow in STALE:
+            flows[side + flow] = FlowConfig(enable=True, tag=side + flow, channel=4, start_offset=DUE_STALE)
         await self.setup_flows(flows, credit=0, channels=[])
         await self.set_credit(0, 2, 1)
         await self.set_starve_timeout(0, 5, TIMEOUT_IDLE)
         await self.set_starve_timeout(0, 2, TIMEOUT_POP)
         await self.set_starve_timeout(1, 0, 1)
+        await self.set_starve_timeout(1, 4, TIMEOUT_STALE)
         await regs.write("ERR_MASK", starved)
 
         n0 = await self.start_run()
@@ -65,11 +74,19 @@ class StarvationToTheCycle(JtgTest):
             ("after a pop", n0 + DUE_POP - CHOICE_LEAD + 1 + TIMEOUT_POP - 1),
             # returned in r, counted in r + 1, used by the choice in r + 2
             ("after a return", n0 + RETURN_AT + 3 + TIMEOUT_POP - 1),
+            ("stale head", n0 + DUE_STALE - CHOICE_LEAD + TIMEOUT_STALE - 1),
         ]
         reads = []
         for number, (name, set_cycle) in enumerate(expected):
             if name == "after a return":
                 self.bench.credit.add(n0 + RETURN_AT, 0, 2, 1)
+            if name == "stale head":
+                await self.bench.wait_cycle(n0 + DUE_STALE + 8)
+                head = side + STALE[0]
+                rewritten = FlowConfig(enable=True, tag=head, channel=4, start_offset=DUE_STALE, initial_seq=50)
+                await self.regs.table_write("TX_FLOW", head, rewritten.to_words()[:4])
+                self.model.schedule_flow_write(self.cycle, head, rewritten)
+                self.scoreboard.expect(self.cycle < set_cycle, f"the rewrite ended in cycle {self.cycle}")
             if name == "no credit":
                 # poll ERR across the set cycle as well
                 while self.cycle < set_cycle + 8:
@@ -79,7 +96,7 @@ class StarvationToTheCycle(JtgTest):
             await regs.write("ERR", starved)
             await self.bench.wait_cycles(4)
 
-        await self.bench.wait_cycle(n0 + RETURN_AT + 200)
+        await self.bench.wait_cycle(n0 + DUE_STALE + 200)
         await self.drain(stop_at=self.cycle + 20)
         self.replay()
         self.check_transmit()
