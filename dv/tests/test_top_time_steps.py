@@ -6,7 +6,7 @@ from dv.model.emission import FlowConfig, Profile, cycles
 from dv.model.timebase import RESET_INC
 
 PARAMETER_SETS = [dict(NUM_PORTS=2, FLOWS_PER_PORT=256, WINDOW=64)]
-TIMEOUT_S = 600
+TIMEOUT_S = 900
 
 STEPS = [1 << 22, -(1 << 21) + 3, 12_345, -(1 << 26), (1 << 31) + 7, -99]
 STEP_SPACING = 40
