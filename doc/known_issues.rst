@@ -111,6 +111,10 @@ Verification
        not tens of thousands. The long transmit runs are ``test_top_rate`` (about
        30,000 cycles a test) and ``test_top_full_ports`` (12,000 cycles on four
        ports of 256 flows).
+   * - A change of burst count at a profile apply is not tested
+     - The specification does not say how a flow whose burst position is at or
+       beyond the new ``N`` continues. ``test_top_full_ports`` changes burst
+       lengths and gaps at an apply but keeps ``N``.
    * - Meetings of a software write with credit traffic are not tested at the top
      - A ``CREDIT_INIT`` or ``RESYNC`` write in the cycle of a return, a choice or
        a sideband transfer for a quiescing port is covered by ``test_credit``
