@@ -28,7 +28,11 @@ simulator, top, parameter set and sources, in build/sim/<simulator>/<set>/
 with assertions on and a random initial state drawn from the fixed seed. A
 case passes only if the results file exists, names at least one test and no
 test failed, and the simulator exited 0; a build error or a time-out fails
-it. The simulation sees JTG_TWO_STATE=1 when the design runs in two states
+it. A cocotb test listed in dv/known_failing.txt (module, test name and
+reason a line, for the failing tests of the known issues) that fails gives
+the outcome known_failing, which pytest reports as an expected failure; a
+listed test that passes fails its case, so the list never goes stale. The
+simulation sees JTG_TWO_STATE=1 when the design runs in two states
 (always on Verilator; on the team simulator unless FOUR_STATE). Each run
 leaves status.json (outcome: passed, failed, timeout,
 build_error, no_results, sim_error) for scripts/run_mutants.py.
@@ -503,6 +507,22 @@ def run_team(case, bdir, tdir, results, log):
             return 124
 
 
+def known_failing():
+    """{module name: {cocotb test name}} of dv/known_failing.txt."""
+    listed = {}
+    path = DV / "known_failing.txt"
+    if not path.is_file():
+        return listed
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split(None, 2)
+        if not words or words[0].startswith("#"):
+            continue
+        if len(words) < 3:
+            raise FlowError(f"{path}:{number}: want module, test name and reason")
+        listed.setdefault(words[0], set()).add(words[1])
+    return listed
+
+
 def run_case(case):
     """Runs one case; returns (outcome, detail, log)."""
     bdir = build_dir(case)
@@ -534,10 +554,18 @@ def run_case(case):
         return finish("no_results", f"{exc} (simulator exit {code})")
     if tests == 0:
         return finish("no_results", f"{results} names no test (simulator exit {code})")
-    if failed:
-        return finish("failed", f"{len(failed)} of {tests} failed: {', '.join(failed)}")
-    if code != 0:
+    listed = known_failing().get(case.module.rsplit(".", 1)[-1], set())
+    unknown = [name for name in failed if name not in listed]
+    if unknown:
+        return finish("failed", f"{len(unknown)} of {tests} failed: {', '.join(unknown)}")
+    if code != 0 and not failed:
         return finish("sim_error", f"all {tests} passed but the simulator exited {code}")
+    ran = {testcase.get("name") for testcase in ET.parse(results).getroot().iter("testcase")}
+    fixed = sorted((listed & ran) - set(failed))
+    if fixed:
+        return finish("failed", f"listed in dv/known_failing.txt but passed: {', '.join(fixed)}")
+    if failed:
+        return finish("known_failing", f"{len(failed)} of {tests} failed as listed: {', '.join(failed)}")
     return finish("passed", f"{tests} passed in {elapsed:.0f} s")
 
 
@@ -558,5 +586,7 @@ def pytest_generate_tests(metafunc):
 
 def test_cocotb(case):
     outcome, detail, log = run_case(case)
+    if outcome == "known_failing":
+        pytest.xfail(f"{case.id}: {detail}")
     if outcome != "passed":
         pytest.fail(f"{case.id}: {outcome}: {detail}\nlog {log}:\n{tail(log)}", pytrace=False)
