@@ -449,7 +449,10 @@ at run start and at the load step of a resynchronization. A write to
 A channel starves in a cycle when it has an offer and its counter is zero. Its timer
 counts consecutive starving cycles and is cleared by any cycle that is not. When the
 timer reaches a nonzero ``STARVE_TIMEOUT``, ``ERR.CREDIT_STARVED`` is set, once per
-episode.
+episode. The timer holds in cycle ``c + 1`` the count of the starving cycles up to
+cycle ``c``. With ``e`` the cycle in which an episode has starved for ``STARVE_TIMEOUT``
+consecutive cycles, ``ERR`` reads the bit from cycle ``e + 2`` and ``irq_o``, with the bit
+unmasked, is high from cycle ``e + 3``.
 
 Writing 1 to ``RESYNC`` of a port quiesces it. With ``BVALID`` first asserted in
 cycle ``b``, no cell is chosen on that port from cycle ``b + 1``. Phase ``STOP`` lasts

@@ -100,12 +100,6 @@ Verification
      - ``test_top_rx_misdelivery`` runs eight ports and 512 flows with ``WINDOW``
        32, 64 and 128. ``test_top_rx_snapshot`` runs the default configuration
        with ``WINDOW`` 64 only.
-   * - The set cycle of ``ERR.CREDIT_STARVED`` follows from a reading of the
-       specification
-     - The Credit manager section says the error is set when the timer reaches
-       the timeout. ``test_top_starvation`` takes the timer as a register, so the
-       bit reads 1 two cycles after the N-th starving cycle. The section does not
-       name that cycle itself.
    * - Receive impairment runs are short
      - ``test_top_rx_classes`` runs 3,200 cycles of traffic on two and four ports,
        not tens of thousands. The long transmit runs are ``test_top_rate`` (about
