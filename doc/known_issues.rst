@@ -43,10 +43,6 @@ Function
    * - A starvation timer can restart one cycle early
      - A channel's offer drops for one cycle after a wheel-queue pop while the
        next head is read, which ends the starving run one cycle early.
-   * - Checker queue throughput
-     - A pop that leaves two entries can be followed by a cycle without a valid
-       head. The bank load stays within its budget, but the queue does not
-       sustain one pop a cycle at that depth.
    * - Slow-path overrun count saturates at 255 per bank
      - Beyond the misdelivery limit, sustained overload under-counts overruns.
    * - Statistics table reads and the snapshot sweep use free sub-bank slots

@@ -196,6 +196,11 @@ Corner cases
      - ``test_top_snapshot`` fires a snapshot while one flow receives a cell
        every other cycle, so its counters are being updated in the snapshot
        cycle. A second snapshot fires during the copy and must be refused.
+   * - A checker queue popped in every cycle down to its last entry
+     - The queue proof shows a head in the cycle after every pop that leaves
+       an entry (``QueueHeadAfterPop``), and the same property is bound into
+       both queues of every bank in ``test_checker``, whose over-limit case
+       drains the misdelivery queues at one record a cycle.
    * - A whole port's flows due in one slot while their channel has no credit
      - In ``test_top_credits`` 32 flows on channel 2 fall due in the same cycle
        with four credits, and again while every return is held back.

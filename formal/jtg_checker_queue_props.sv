@@ -84,12 +84,10 @@ module jtg_checker_queue_props #(
              !(tracking_q && (ahead_q == '0) && pop_accepted) || (head_data_o == tracked_q))
 
   // progress
-  // A pop that leaves two entries can still be followed by a cycle without
-  // a head, when the newer one went through the RAM, so pops are back to
-  // back only from three entries on.
   `JTG_PROVE(QueueHeadSoon, head_wait_q < HeadWaitLimit)
   `JTG_PROVE(QueueBackToBack,
              !(popped_q && (count_q >= CountBits'(BackToBackCount))) || head_valid_o)
+  `JTG_PROVE(QueueHeadAfterPop, !(popped_q && (count_q != '0)) || head_valid_o)
 
 endmodule
 

@@ -32,19 +32,27 @@ module jtg_checker_queue #(
   logic head_push;
   logic [WIDTH-1:0] head_push_data;
   logic head_load;
+  logic keep_head;
+  logic keep_spare;
+  logic spare_load;
+  logic [WIDTH-1:0] spare_data;
   logic head_room;
   logic bypass;
   logic store;
   logic fetch;
 
-  // Entries go around the RAM only while it holds older ones or a read is in
-  // flight, so order is kept. A fetch counts on the pop of this cycle, so the
-  // two-entry head buffer sustains one pop a cycle.
-  assign head_room = !(head_valid_q && spare_valid_q) &&
-      !(read_pending_q && (head_valid_q || spare_valid_q));
-  assign bypass = push_i && (stored_q == '0) && !read_pending_q && !(head_valid_q && spare_valid_q);
+  // Entries go around the RAM only while it holds older ones, so order is
+  // kept. The room in the head buffer counts the pop of this cycle and the
+  // read in flight, for a fetch and a bypass alike. A push may then land in
+  // the buffer in the same cycle as the read data, which keeps the next entry
+  // in the spare or in flight whenever the RAM is not empty, so the queue
+  // sustains one pop a cycle at every depth.
+  assign keep_head = pop_i ? spare_valid_q : head_valid_q;
+  assign keep_spare = !pop_i && spare_valid_q;
+  assign head_room = !keep_spare && !(keep_head && read_pending_q);
+  assign bypass = push_i && (stored_q == '0) && head_room;
   assign store = push_i && !bypass && (stored_q != FullCount);
-  assign fetch = (stored_q != '0) && (head_room || pop_i);
+  assign fetch = (stored_q != '0) && head_room;
 
   assign head_push = bypass || read_pending_q;
   assign head_push_data = read_pending_q ? read_data : push_data_i;
@@ -88,10 +96,12 @@ module jtg_checker_queue #(
 
   // head buffer
   // The head is a register of its own rather than a read multiplexer, since
-  // the bank's merge compares both queue heads early in the cycle. A new
-  // entry is always written to the spare, where it only counts if the head
-  // was taken.
-  assign head_load = !head_valid_q || pop_i;
+  // the bank's merge compares both queue heads early in the cycle. The read
+  // data goes ahead of a bypassed push, and the spare takes whichever of the
+  // two is left over after the head.
+  assign head_load  = !head_valid_q || pop_i;
+  assign spare_load = !keep_spare && head_push;
+  assign spare_data = keep_head ? head_push_data : push_data_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -101,8 +111,7 @@ module jtg_checker_queue #(
       if (head_load) begin
         head_valid_q <= spare_valid_q || head_push;
       end
-      spare_valid_q <= head_valid_q && (pop_i ? (spare_valid_q && head_push) :
-                                                 (spare_valid_q || head_push));
+      spare_valid_q <= keep_spare || (keep_head ? head_push : (read_pending_q && bypass));
     end
   end
 
@@ -110,8 +119,8 @@ module jtg_checker_queue #(
     if (head_load) begin
       head_q <= spare_valid_q ? spare_q : head_push_data;
     end
-    if (head_push) begin
-      spare_q <= head_push_data;
+    if (spare_load) begin
+      spare_q <= spare_data;
     end
   end
 
@@ -127,5 +136,6 @@ module jtg_checker_queue #(
   `JTG_ASSERT(StoredInRange, stored_q <= FullCount)
   `JTG_ASSERT(HeadNoOverflow, head_valid_q && spare_valid_q && !pop_i |-> !head_push)
   `JTG_ASSERT(SpareBehindHead, spare_valid_q |-> head_valid_q)
+  `JTG_ASSERT(HeadAfterPop, pop_i |=> empty_o || head_valid_o)
 
 endmodule
