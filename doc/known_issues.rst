@@ -43,8 +43,6 @@ Function
    * - A starvation timer can restart one cycle early
      - A channel's offer drops for one cycle after a wheel-queue pop while the
        next head is read, which ends the starving run one cycle early.
-   * - Slow-path overrun count saturates at 255 per bank
-     - Beyond the misdelivery limit, sustained overload under-counts overruns.
    * - Statistics table reads and the snapshot sweep use free sub-bank slots
      - At full update duty on one sub-bank, a table read can wait beyond the
        256-cycle bound of the specification. An assertion reports it.

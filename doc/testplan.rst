@@ -201,6 +201,14 @@ Corner cases
        an entry (``QueueHeadAfterPop``), and the same property is bound into
        both queues of every bank in ``test_checker``, whose over-limit case
        drains the misdelivery queues at one record a cycle.
+   * - One bank overloaded far beyond the misdelivery limit
+     - In ``test_overrun_every_record`` of ``test_checker`` every other port
+       misdelivers to bank 0 at line rate for 2,000 cycles. Every record is
+       either applied once or counted as an overrun, and more than 255 are
+       counted. In ``test_top_rx_overload`` all eight ports send cells of bank 0
+       back to back for 3,000 cycles. ``OVERRUN`` of port 0 equals the model's
+       classified cells of the bank less the cells it counted by class, and the
+       bank's flows hold as many cells as its class counters.
    * - A whole port's flows due in one slot while their channel has no credit
      - In ``test_top_credits`` 32 flows on channel 2 fall due in the same cycle
        with four credits, and again while every return is held back.

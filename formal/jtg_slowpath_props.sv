@@ -27,16 +27,17 @@ module jtg_slowpath_props
   localparam int unsigned HeldBits = $clog2(SlowQueueDepth + 1);
   localparam int unsigned WaitBits = 8;
   localparam int unsigned QuietBits = 10;
-  localparam int unsigned PendingLimit = 255;
 
   // A record leaves its stage once no port can deliver an older one and
   // the records ahead of it have moved, one a cycle. A bank holds what the
-  // other ports' stages and the move register can, plus the overruns not yet
-  // reported, which the slow path counts up to PendingLimit.
+  // other ports' stages can, the last two moves and the staging drops of one
+  // cycle, since every drop is reported in the cycle after it or, for a
+  // move, the cycle after that.
   localparam int unsigned StageRecords = (NUM_PORTS - 1) * StagePerPort;
+  localparam int unsigned ReportDelay = 2;
   localparam int unsigned StageWait = RecordLatency + 2 + NUM_PORTS * StagePerPort;
-  localparam int unsigned InsideLimit = StageRecords + 1 + PendingLimit;
-  localparam int unsigned QuietCycles = RecordLatency + 2 + StageRecords + PendingLimit;
+  localparam int unsigned InsideLimit = StageRecords + 2 + (NUM_PORTS - 1);
+  localparam int unsigned QuietCycles = RecordLatency + 2 + StageRecords + ReportDelay;
 
   typedef logic [BankBits-1:0] bank_t;
   typedef logic [InsideBits-1:0] inside_t;

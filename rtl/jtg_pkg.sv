@@ -80,6 +80,9 @@ package jtg_pkg;
   localparam int unsigned StepHistory = 3;
   localparam int unsigned StagePerPort = 8;
   localparam int unsigned SlowQueueDepth = 64;
+  // a bank drops at most one staged record per other port, one move and one
+  // own record in a cycle
+  localparam int unsigned OverrunCountBits = 4;
   localparam int unsigned MergeDelay = 64;
   localparam int unsigned HistBins = 64;
   localparam int unsigned HistBinBits = 6;
@@ -222,10 +225,12 @@ package jtg_pkg;
     cycle_t arrival_cycle;
   } rx_event_t;
 
+  typedef logic [OverrunCountBits-1:0] overrun_count_t;
+
   // bank events outside the flow update
   typedef struct packed {
-    logic   overrun;
-    logic   late_merge;
+    overrun_count_t overrun;
+    logic           late_merge;
   } bank_event_t;
 
   // port counter identifiers

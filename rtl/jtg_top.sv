@@ -379,7 +379,9 @@ module jtg_top
         .init_done_o   (checker_init_done[p])
     );
 
-    assign bank_event[p] = checker_bank_event | slow_bank_event[p];
+    // the bank's own drop and the slow path's drops of one cycle add up
+    assign bank_event[p].overrun = checker_bank_event.overrun + slow_bank_event[p].overrun;
+    assign bank_event[p].late_merge = checker_bank_event.late_merge || slow_bank_event[p].late_merge;
 
     jtg_stats #(
         .PORT          (p),
@@ -439,7 +441,7 @@ module jtg_top
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      overrun[p]       = bank_event[p].overrun;
+      overrun[p]       = (bank_event[p].overrun != '0);
       late_merge[p]    = bank_event[p].late_merge;
       header_error[p]  = rx_event[p].header_error;
       framing_error[p] = rx_event[p].framing_error;

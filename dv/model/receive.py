@@ -295,6 +295,17 @@ class Analyzer:
             stats.latency_sum = (stats.latency_sum + verdict.latency) & MASK64
             self.histogram[bank][self.bin_of(bank, verdict.latency)] += 1
 
+    def overruns(self, bank: int, applied: int) -> int:
+        """OVERRUN of a bank beyond the misdelivery limit, given how many of its cells it applied.
+
+        The model cannot tell which records a full queue drops, but every
+        classified cell of the bank's flows is either applied, and counted by
+        class, or dropped and counted as an overrun.
+        """
+        cells = sum(1 for verdict in self.verdicts
+                    if verdict.kind == "classified" and self.bank_of(verdict.flow) == bank)
+        return cells - applied
+
     def bin_of(self, bank: int, latency: int) -> int:
         offset = latency - self.hist_base[bank]
         if offset < 0:

@@ -422,7 +422,7 @@ module jtg_checker
       bank_event_o   <= '0;
       slow_release_o <= 1'b0;
     end else begin
-      bank_event_o.overrun    <= own_drop;
+      bank_event_o.overrun    <= overrun_count_t'(own_drop);
       bank_event_o.late_merge <= late_merge;
       slow_release_o          <= slow_pop;
     end

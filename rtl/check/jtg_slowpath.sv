@@ -22,11 +22,7 @@ module jtg_slowpath
   localparam int unsigned BankBits = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int unsigned StageCountBits = $clog2(StagePerPort + 1);
   localparam int unsigned OutstandingBits = $clog2(SlowQueueDepth + 1);
-  localparam int unsigned PendingBits = 8;
-  localparam int unsigned DropBits = $clog2(NUM_PORTS + 2);
-  localparam int unsigned SumBits = PendingBits + 1;
   localparam logic [OutstandingBits-1:0] QueueLimit = OutstandingBits'(SlowQueueDepth);
-  localparam logic [SumBits-1:0] PendingMax = SumBits'((1 << PendingBits) - 1);
   localparam order_cycle_t FloorLead = order_cycle_t'(RecordLatency - 1);
 
   typedef logic [BankBits-1:0] bank_t;
@@ -58,7 +54,6 @@ module jtg_slowpath
   // bank credits and overruns
   logic [OutstandingBits-1:0] outstanding_q[NUM_PORTS];
   logic [NUM_PORTS-1:0] bank_full_q;
-  logic [PendingBits-1:0] pending_q[NUM_PORTS];
   logic [NUM_PORTS-1:0] slow_valid_q;
   logic [NUM_PORTS-1:0] move_drop_q;
   rx_record_t move_record_q;
@@ -169,32 +164,25 @@ module jtg_slowpath
 
   // per bank: credits for the bank queue, overrun events
   for (genvar bank = 0; bank < NUM_PORTS; bank++) begin : g_bank
-    logic [DropBits-1:0] drops;
-    logic [SumBits-1:0] pending_sum;
-    logic emit;
+    overrun_count_t drops;
     logic [OutstandingBits-1:0] count_kept;
     logic [OutstandingBits-1:0] count_sent;
 
-    // a dropped move is counted a cycle later, off the arbiter path
+    // Every drop of the cycle is reported as one count, so the port counter
+    // sees each of them however long the overload lasts. A dropped move is
+    // counted a cycle later, off the arbiter path.
     always_comb begin
-      drops = DropBits'(move_drop_q[bank]);
+      drops = overrun_count_t'(move_drop_q[bank]);
       for (int port = 0; port < NUM_PORTS; port++) begin
-        drops = drops + DropBits'(stage_drop[port] && (arrival_bank[port] == bank_t'(bank)));
+        drops = drops + overrun_count_t'(stage_drop[port] && (arrival_bank[port] == bank_t'(bank)));
       end
     end
 
-    // drops beyond one a cycle are held and reported one a cycle
-    assign pending_sum = SumBits'(pending_q[bank]) + SumBits'(drops);
-    assign emit = (pending_sum != '0);
-
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        pending_q[bank] <= '0;
         bank_event_o[bank] <= '0;
       end else begin
-        pending_q[bank] <= (pending_sum > PendingMax) ? PendingBits'(PendingMax) :
-            PendingBits'(pending_sum - SumBits'(emit));
-        bank_event_o[bank].overrun <= emit;
+        bank_event_o[bank].overrun <= drops;
         bank_event_o[bank].late_merge <= 1'b0;
       end
     end
@@ -228,6 +216,7 @@ module jtg_slowpath
 
   `JTG_ASSERT_STATIC(FlowsPowerOfTwo, FLOWS_PER_PORT == (1 << FlowBits))
   `JTG_ASSERT_STATIC(PortsInRange, NUM_PORTS >= 2 && NUM_PORTS <= MaxPorts)
+  `JTG_ASSERT_STATIC(DropsFitCount, NUM_PORTS + 1 < (1 << OverrunCountBits))
 
   // the order of the moves rests on the record timing of the ports
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_check

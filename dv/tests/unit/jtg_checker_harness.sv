@@ -7,30 +7,30 @@ module jtg_checker_harness
     parameter int unsigned WINDOW = 64,
     localparam int unsigned ReadBits = SeqBits + MaxWindow
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      reset_ni,
-    output logic [              31:0]                 params_o,
-    output logic [     CycleBits-1:0]                 cycle_o,
-    output logic                                      init_done_o,
+    input  logic                                            clk_i,
+    input  logic                                            reset_ni,
+    output logic [              31:0]                       params_o,
+    output logic [     CycleBits-1:0]                       cycle_o,
+    output logic                                            init_done_o,
     // verifier records, one slice a port
-    input  logic [     NUM_PORTS-1:0]                 record_valid_i,
-    input  logic [     NUM_PORTS-1:0][RecordBits-1:0] record_i,
+    input  logic [     NUM_PORTS-1:0]                       record_valid_i,
+    input  logic [     NUM_PORTS-1:0][      RecordBits-1:0] record_i,
     // receive flow table of one bank
-    input  logic                                      table_valid_i,
-    input  logic [      PortBits-1:0]                 table_bank_i,
-    input  logic [               3:0]                 table_id_i,
-    input  logic                                      table_write_i,
-    input  logic [TableIndexBits-1:0]                 table_index_i,
-    input  logic [       SeqBits-1:0]                 table_next_i,
-    output logic                                      table_done_o,
-    output logic                                      table_error_o,
-    output logic [      ReadBits-1:0]                 table_data_o,
+    input  logic                                            table_valid_i,
+    input  logic [      PortBits-1:0]                       table_bank_i,
+    input  logic [               3:0]                       table_id_i,
+    input  logic                                            table_write_i,
+    input  logic [TableIndexBits-1:0]                       table_index_i,
+    input  logic [       SeqBits-1:0]                       table_next_i,
+    output logic                                            table_done_o,
+    output logic                                            table_error_o,
+    output logic [      ReadBits-1:0]                       table_data_o,
     // bank outputs
-    output logic [     NUM_PORTS-1:0]                 update_valid_o,
-    output logic [     NUM_PORTS-1:0][UpdateBits-1:0] update_o,
-    output logic [     NUM_PORTS-1:0]                 slow_overrun_o,
-    output logic [     NUM_PORTS-1:0]                 own_overrun_o,
-    output logic [     NUM_PORTS-1:0]                 late_merge_o
+    output logic [     NUM_PORTS-1:0]                       update_valid_o,
+    output logic [     NUM_PORTS-1:0][      UpdateBits-1:0] update_o,
+    output logic [     NUM_PORTS-1:0][OverrunCountBits-1:0] slow_overrun_o,
+    output logic [     NUM_PORTS-1:0][OverrunCountBits-1:0] own_overrun_o,
+    output logic [     NUM_PORTS-1:0]                       late_merge_o
 );
 
   logic rst_ni;

@@ -61,6 +61,8 @@ RECORD_BITS = sum(width for _, width in RECORD_FIELDS)
 UPDATE_BITS = sum(width for _, width in UPDATE_FIELDS)
 
 IN_ORDER, REORDERED, DUPLICATE, BEYOND = 0, 1, 2, 3
+# records a bank may drop in one cycle, as one count
+OVERRUN_BITS = 4
 TABLE_RX_FLOW = 3
 
 
@@ -271,12 +273,12 @@ class Bench:
                 if (updates >> bank) & 1:
                     self.updates[bank].append(
                         unpack(UPDATE_FIELDS, word >> (bank * UPDATE_BITS)))
-        for counts, signal in ((self.slow_overruns, dut.slow_overrun_o),
-                               (self.own_overruns, dut.own_overrun_o),
-                               (self.late_merges, dut.late_merge_o)):
+        for counts, signal, width in ((self.slow_overruns, dut.slow_overrun_o, OVERRUN_BITS),
+                                      (self.own_overruns, dut.own_overrun_o, OVERRUN_BITS),
+                                      (self.late_merges, dut.late_merge_o, 1)):
             events = signal.value.to_unsigned()
             for bank in range(self.ports):
-                counts[bank] += (events >> bank) & 1
+                counts[bank] += (events >> (bank * width)) & ((1 << width) - 1)
         await FallingEdge(dut.clk_i)
         self.cycle += 1
 
@@ -445,6 +447,34 @@ def random_cells(bench, start, cycles, misdeliver, flows_in_use, rng):
             local = rng.randrange(flows_in_use)
             timeline.add(cells, length, bank, local, gap)
     return cells
+
+
+def check_applied_or_dropped(bench, bank):
+    """Beyond the limit: each record applied once or counted as an overrun; returns (late, overruns)."""
+    by_id = {r["latency"]: r for r in bench.records[bank]}
+    observed = bench.updates[bank]
+    ids = [u["latency"] for u in observed]
+    assert len(ids) == len(set(ids)), f"bank {bank}: a record applied twice"
+    overruns = bench.slow_overruns[bank] + bench.own_overruns[bank]
+    assert len(observed) + overruns == len(by_id), (bank, len(observed), overruns, len(by_id))
+
+    # late merges are the records applied after a later one
+    order = [by_id[i] for i in ids]
+    latest = None
+    late = 0
+    for record in order:
+        key = (record["arrival_cycle"], record["arrival_port"])
+        if latest is not None and key < latest:
+            late += 1
+        else:
+            latest = key
+    assert late == bench.late_merges[bank], (bank, late, bench.late_merges[bank])
+
+    # classification in the order the bank applied them
+    expected = bench.expected(bank, order)
+    for index, (seen, wanted) in enumerate(zip(observed, expected)):
+        assert seen == wanted, (bank, index, seen, wanted)
+    return late, overruns
 
 
 async def begin(dut, seed):
@@ -646,29 +676,7 @@ async def test_over_limit(dut):
     total_late = 0
     total_overruns = 0
     for bank in range(ports):
-        by_id = {r["latency"]: r for r in bench.records[bank]}
-        observed = bench.updates[bank]
-        ids = [u["latency"] for u in observed]
-        assert len(ids) == len(set(ids)), f"bank {bank}: a record applied twice"
-        overruns = bench.slow_overruns[bank] + bench.own_overruns[bank]
-        assert len(observed) + overruns == len(by_id), (bank, len(observed), overruns, len(by_id))
-
-        # late merges are the records applied after a later one
-        order = [by_id[i] for i in ids]
-        latest = None
-        late = 0
-        for record in order:
-            key = (record["arrival_cycle"], record["arrival_port"])
-            if latest is not None and key < latest:
-                late += 1
-            else:
-                latest = key
-        assert late == bench.late_merges[bank], (bank, late, bench.late_merges[bank])
-
-        # classification in the order the bank applied them
-        expected = bench.expected(bank, order)
-        for index, (seen, wanted) in enumerate(zip(observed, expected)):
-            assert seen == wanted, (bank, index, seen, wanted)
+        late, overruns = check_applied_or_dropped(bench, bank)
         total_late += late
         total_overruns += overruns
     dut._log.info("late merges %d, overruns %d", total_late, total_overruns)
@@ -677,3 +685,25 @@ async def test_over_limit(dut):
     # merge delay, so only eight ports can make a record late
     if ports * STAGE_PER_PORT > MERGE_DELAY - 8:
         assert total_late > 0
+
+
+@cocotb.test()
+async def test_overrun_every_record(dut):
+    """Every other port misdelivers to bank 0 at line rate: each dropped record is counted."""
+    bench = await begin(dut, 18)
+    rng = bench.rng
+    start = bench.cycle + 20
+
+    def pick(timeline, index):
+        return 0, rng.randrange(4)
+
+    cells = line_rate_cells(bench, start, 2000, pick)
+    bench.send(cells, bench.sources(cells, impaired=False))
+    await bench.drain()
+
+    late, overruns = check_applied_or_dropped(bench, 0)
+    dut._log.info("bank 0: %d records, %d overruns, %d late merges",
+                  len(bench.records[0]), overruns, late)
+    assert bench.slow_overruns[0] > 255, bench.slow_overruns[0]
+    for bank in range(1, bench.ports):
+        assert not bench.records[bank] and not bench.updates[bank]

@@ -40,7 +40,7 @@ UPDATE_FIELDS = (("flow", 16), ("cls", 3), ("lost", 32), ("length", 9), ("latenc
 TX_FIELDS = (("cell", 1), ("length", 9), ("dropped", 1), ("credit_overflow", 1))
 RX_FIELDS = (("cell", 1), ("header", 1), ("framing", 1), ("crc", 1), ("stale", 1),
              ("misdelivered", 1), ("arrival", 48))
-BANK_FIELDS = (("overrun", 1), ("late_merge", 1))
+BANK_FIELDS = (("overrun", 4), ("late_merge", 1))
 TIME_FIELDS = (("epoch", 8), ("now", 64), ("cycle", 48))
 EVENT_FIELDS = (("start", 1), ("stop", 1), ("apply", 1), ("snapshot", 1))
 REQUEST_FIELDS = (("valid", 1), ("table", 4), ("write", 1), ("index", 16), ("data", 512))
@@ -127,8 +127,7 @@ class Counters:
                 self.count(counter)
 
     def bank(self, event):
-        if event["overrun"]:
-            self.count(OVERRUN)
+        self.count(OVERRUN, event["overrun"])
         if event["late_merge"]:
             self.count(LATE_MERGE)
 
@@ -232,7 +231,9 @@ class Bench:
                           framing=int(random.random() < 0.1), crc=int(random.random() < 0.1),
                           stale=int(random.random() < 0.1), misdelivered=int(random.random() < 0.1),
                           arrival=max(self.last_rx_arrival, self.cycle - random.randint(1, 40)))
-                bank = dict(overrun=int(random.random() < 0.2), late_merge=int(random.random() < 0.2))
+                # a bank can drop a record from every port in one cycle
+                overrun = random.choice((1, 1, 2, 9)) if random.random() < 0.2 else 0
+                bank = dict(overrun=overrun, late_merge=int(random.random() < 0.2))
         if self.cycle in self.forced:
             update = self.forced.pop(self.cycle)
         return update, tx, rx, bank
