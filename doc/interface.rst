@@ -826,7 +826,8 @@ register return the value before the write.
      - snapshot completion
    * - 6
      - ``TABLE``
-     - a bad table command, index, or a command while busy
+     - a bad table command, index, or a command while busy, and a refused
+       statistics clear
    * - 7 to 10
      - ``HEADER``, ``FRAMING``, ``CRC``, ``STALE``
      - the matching receive error at any port
@@ -911,4 +912,8 @@ the emission rule. A receive flow write or a live statistics read is performed i
 free slot of its bank, so a cell of that flow is either wholly before or wholly
 after it. ``CONTROL`` bit 4 clears every live counter, bin and port counter bank by
 bank in free slots (``CLEAR_BUSY``). A cell counted before a flow is cleared is lost
-from the counters, one counted after it stays.
+from the counters, one counted after it stays. The clear starts in the cycle in
+which ``BVALID`` of its write is first asserted. If ``SNAP_BUSY`` is set in that
+cycle, including the cycle in which a snapshot fires, the clear is refused. It
+then sets ``ERR.TABLE`` and changes no counter, so software clears the statistics
+only after ``SNAP_BUSY`` has dropped.

@@ -46,9 +46,6 @@ Function
    * - Statistics table reads and the snapshot sweep use free sub-bank slots
      - At full update duty on one sub-bank, a table read can wait beyond the
        256-cycle bound of the specification. An assertion reports it.
-   * - A statistics clear during a snapshot's settling window
-     - Updates from before the boundary that arrive after the clear are missing
-       from the snapshot.
 
 Verification
 ------------

@@ -209,6 +209,13 @@ Corner cases
        back to back for 3,000 cycles. ``OVERRUN`` of port 0 equals the model's
        classified cells of the bank less the cells it counted by class, and the
        bank's flows hold as many cells as its class counters.
+   * - A statistics clear during a snapshot
+     - ``test_clear_during_snapshot`` of ``test_stats`` fires a snapshot under
+       traffic and clears in its firing cycle, then one cycle later in each
+       round, up to one cycle past the longest copy seen. Every clear inside the copy
+       is refused and leaves the snapshot equal to the model, and the later
+       one empties the live counters. ``test_top_clear_snapshot`` checks the
+       same through the registers, with ``ERR.TABLE`` against the model.
    * - A whole port's flows due in one slot while their channel has no credit
      - In ``test_top_credits`` 32 flows on channel 2 fall due in the same cycle
        with four credits, and again while every return is held back.

@@ -150,6 +150,7 @@ module jtg_top
   bank_event_t bank_event[NUM_PORTS];
 
   logic [NUM_PORTS-1:0] clear_busy;
+  logic [NUM_PORTS-1:0] clear_refused;
   logic [NUM_PORTS-1:0] snap_busy;
   logic [NUM_PORTS-1:0] snap_copying;
   logic [NUM_PORTS-1:0] snap_done;
@@ -401,6 +402,7 @@ module jtg_top
         .hist_shift_i      (hist_shift[p]),
         .clear_i           (clear_stats),
         .clear_busy_o      (clear_busy[p]),
+        .clear_refused_o   (clear_refused[p]),
         .snap_others_busy_i(|snap_copying),
         .snap_busy_o       (snap_busy[p]),
         .snap_copying_o    (snap_copying[p]),
@@ -458,6 +460,7 @@ module jtg_top
     error_set[ErrLateMerge]      = |late_merge;
     error_set[ErrSnapRefused]    = |snap_refused;
     error_set[ErrSnapDone]       = snap_copy_done;
+    error_set[ErrTable]          = |clear_refused;
     error_set[ErrHeader]         = |header_error;
     error_set[ErrFraming]        = |framing_error;
     error_set[ErrCrc]            = |crc_error;

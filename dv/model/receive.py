@@ -37,6 +37,7 @@ DUPLICATE = "duplicate"
 BEYOND = "beyond"
 CLASS_COUNTER = {IN_ORDER: RX_IN_ORDER, REORDERED: RX_REORDERED, DUPLICATE: RX_DUPLICATE, BEYOND: RX_BEYOND}
 
+ERR_TABLE = 6
 ERR_HEADER = 7
 ERR_FRAMING = 8
 ERR_CRC = 9
@@ -294,6 +295,20 @@ class Analyzer:
             stats.latency_max = max(stats.latency_max, verdict.latency)
             stats.latency_sum = (stats.latency_sum + verdict.latency) & MASK64
             self.histogram[bank][self.bin_of(bank, verdict.latency)] += 1
+
+    def clear(self, snapshot_busy: bool) -> bool:
+        """A statistics clear, taken once every cell before it has been counted; returns whether it cleared.
+
+        A clear while a snapshot is busy, its firing cycle included, is refused
+        and sets ERR.TABLE.
+        """
+        if snapshot_busy:
+            self.errors |= 1 << ERR_TABLE
+            return False
+        self.stats = [FlowStats() for _ in range(self.num_flows)]
+        self.histogram = [[0] * HIST_BINS for _ in range(self.num_ports)]
+        self.counters = [[0] * NUM_PORT_COUNTERS for _ in range(self.num_ports)]
+        return True
 
     def overruns(self, bank: int, applied: int) -> int:
         """OVERRUN of a bank beyond the misdelivery limit, given how many of its cells it applied.

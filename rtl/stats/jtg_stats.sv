@@ -25,6 +25,7 @@ module jtg_stats
     input  logic         [HistShiftBits-1:0] hist_shift_i,
     input  logic                             clear_i,
     output logic                             clear_busy_o,
+    output logic                             clear_refused_o,
     input  logic                             snap_others_busy_i,
     output logic                             snap_busy_o,
     output logic                             snap_copying_o,
@@ -46,8 +47,10 @@ module jtg_stats
   logic rx_pending_q;
   logic snap_done_q;
   logic snap_refused_q;
+  logic clear_refused_q;
 
   logic snap_accept;
+  logic clear_accept;
   logic bound_reached;
   logic update_post;
   logic rx_any;
@@ -77,11 +80,17 @@ module jtg_stats
       rx_flags.crc_error || rx_flags.stale || rx_flags.misdelivered;
   assign rx_post = rx_any && (rx_flags.arrival_cycle >= boundary_q);
 
+  // A clear is refused from the firing cycle until every bank has its copy,
+  // since a record from before the boundary can still arrive after the clear
+  // and would then be missing from the snapshot. The others' busy flags
+  // include this bank's, so every bank takes the same decision.
+  assign clear_accept = clear_i && !snap_busy_q && !snap_others_busy_i && !events_i.snapshot;
+
   // each group is copied as the first later event reaches it, or once the bound
-  // has passed, and at the latest before a clear wipes it
+  // has passed
   assign copy_tx = tx_pending_q;
-  assign copy_class = class_pending_q && (hist_post || bound_reached || clear_i);
-  assign copy_rx = rx_pending_q && (rx_post || bound_reached || clear_i);
+  assign copy_class = class_pending_q && (hist_post || bound_reached);
+  assign copy_rx = rx_pending_q && (rx_post || bound_reached);
   assign copy_complete = snap_busy_q && !tx_pending_q && !class_pending_q && !rx_pending_q &&
       !flow_snap_busy;
 
@@ -96,10 +105,12 @@ module jtg_stats
       rx_pending_q    <= 1'b0;
       snap_done_q     <= 1'b0;
       snap_refused_q  <= 1'b0;
+      clear_refused_q <= 1'b0;
     end else begin
-      snap_done_q    <= copy_complete;
-      snap_refused_q <= events_i.snapshot && (snap_busy_q || snap_others_busy_i);
-      tx_pending_q   <= snap_accept;
+      snap_done_q     <= copy_complete;
+      snap_refused_q  <= events_i.snapshot && (snap_busy_q || snap_others_busy_i);
+      clear_refused_q <= clear_i && !clear_accept;
+      tx_pending_q    <= snap_accept;
       if (snap_accept) begin
         snap_busy_q     <= 1'b1;
         boundary_q      <= time_i.cycle;
@@ -131,6 +142,7 @@ module jtg_stats
   assign snap_copying_o = snap_busy_q;
   assign snap_done_o = snap_done_q;
   assign snap_refused_o = snap_refused_q;
+  assign clear_refused_o = clear_refused_q;
 
   // table requests
   typedef struct packed {
@@ -300,7 +312,7 @@ module jtg_stats
       .update_flow_i     (update_i.flow[FlowBits-1:0]),
       .update_delta_i    (update_delta),
       .update_post_i     (update_post),
-      .clear_i           (clear_i),
+      .clear_i           (clear_accept),
       .clear_busy_o      (clear_busy_o),
       .init_busy_o       (init_busy),
       .snap_start_i      (snap_accept),
@@ -328,7 +340,7 @@ module jtg_stats
       .class_valid_o         (class_valid),
       .class_o               (class_seen),
       .post_o                (hist_post),
-      .wipe_live_i           (init_busy || clear_i),
+      .wipe_live_i           (init_busy || clear_accept),
       .wipe_snap_i           (init_busy),
       .copy_i                (copy_class),
       .read_live_i           (hist_live_select_q),
@@ -345,7 +357,7 @@ module jtg_stats
       .bank_event_i (bank_event_i),
       .class_valid_i(class_valid),
       .class_i      (class_seen),
-      .wipe_live_i  (init_busy || clear_i),
+      .wipe_live_i  (init_busy || clear_accept),
       .wipe_snap_i  (init_busy),
       .copy_tx_i    (copy_tx),
       .copy_class_i (copy_class),
@@ -376,6 +388,7 @@ module jtg_stats
   `JTG_ASSERT(TableWithinLimit, table_pending_q && !init_busy |-> !(&table_wait_q))
   `JTG_ASSERT(InitWithinSweep, init_busy |-> time_i.cycle < cycle_t'(InitCycles))
   `JTG_ASSERT(DoneAfterBusy, snap_done_q |-> !snap_busy_q)
+  `JTG_ASSERT(NoClearDuringCopy, clear_accept |-> !snap_busy_q && !flow_snap_busy)
   `JTG_ASSERT_KNOWN(EventsKnown, {events_i.snapshot, clear_i, table_req_i.valid})
 
 endmodule

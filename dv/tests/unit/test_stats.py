@@ -159,7 +159,10 @@ class Bench:
         self.response = None
         self.snapshot_request = False
         self.clear_request = False
+        self.clear_at = None
         self.clear_busy = False
+        self.clear_refusals_expected = 0
+        self.clear_refusals_seen = 0
 
     async def reset(self, hist_base=0, hist_shift=0):
         dut = self.dut
@@ -177,6 +180,7 @@ class Bench:
         dut.hist_shift_i.value = hist_shift
         dut.clear_i.value = 0
         dut.snap_others_busy_i.value = 0
+        self.clear_refused = dut.clear_refused_o
         dut.table_req_i.value = 0
         # no rising edge before the inputs above are in place
         Clock(dut.clk_i, CLOCK_PS, unit="ps").start(start_high=False)
@@ -205,6 +209,8 @@ class Bench:
         mode = self.traffic.get("flows", "mixed")
         if mode == "single":
             local = 0
+        elif mode == "listed":
+            local = random.choice(self.traffic["locals"])
         elif mode == "mixed" and random.random() < 0.35:
             local = random.choice(self.recent_flows)
         else:
@@ -288,11 +294,18 @@ class Bench:
                 self.snap.bank(bank)
         dut.bank_event_i.value = pack(BANK_FIELDS, bank or {})
 
+        # a clear is refused while a snapshot is busy, from its firing cycle on
+        if self.clear_at == cycle:
+            self.clear_request = True
+            self.clear_at = None
         dut.clear_i.value = int(self.clear_request)
         if self.clear_request:
             self.clear_request = False
-            self.live = Counters(self.flows)
-            self.history = {}
+            if self.busy:
+                self.clear_refusals_expected += 1
+            else:
+                self.live = Counters(self.flows)
+                self.history = {}
         dut.events_i.value = pack(EVENT_FIELDS, dict(snapshot=int(snapshot)))
         dut.time_i.value = pack(TIME_FIELDS, dict(cycle=cycle, now=cycle * 170666))
         if self.request is not None:
@@ -314,6 +327,8 @@ class Bench:
             self.boundary = None
         if int(dut.snap_refused_o.value):
             self.refusals_seen += 1
+        if int(self.clear_refused.value):
+            self.clear_refusals_seen += 1
         self.clear_busy = bool(int(dut.clear_busy_o.value))
         response = dut.table_rsp_o.value.to_unsigned()
         if response >> 513:
@@ -489,3 +504,45 @@ async def test_clear(dut):
     await bench.run(600)
     await bench.drain()
     bench.compare(bench.live, await bench.read_tables(False), "live after clear")
+
+
+@cocotb.test()
+async def test_clear_during_snapshot(dut):
+    """A clear in every cycle from the snapshot's firing to the end of its copy is refused, a later one is taken."""
+    bench = await start(dut, hist_base=2000, hist_shift=6)
+    locals_used = sorted({0, 1, 2, 3, bench.flows // 2 + 1, bench.flows - 1})
+    offset = 0
+    longest = 0
+    while offset <= longest + 1:
+        bench.traffic = dict(duty=0.6, events=0.5, flows="listed", locals=locals_used)
+        await bench.run(random.randint(30, 90))
+        p = bench.cycle
+        bench.clear_at = p + offset
+        refused = bench.clear_refusals_expected
+        await bench.snapshot()
+        while bench.busy:
+            await bench.step()
+            assert bench.cycle - p <= SWEEP_LIMIT
+        longest = max(longest, bench.busy_lengths[-1])
+
+        # a clear after the copy is taken with the traffic stopped, so the model can follow it
+        if bench.clear_at is not None:
+            await bench.drain()
+            while bench.clear_at is not None:
+                await bench.step()
+            await bench.step()
+            while bench.clear_busy:
+                await bench.step()
+            assert bench.clear_refusals_expected == refused
+        else:
+            assert bench.clear_refusals_expected == refused + 1, offset
+        assert bench.clear_refusals_seen == bench.clear_refusals_expected, offset
+
+        for local in locals_used:
+            got = await bench.read_flow(TABLE_SNAP, local)
+            assert got == bench.snap.flows[local], (offset, local, got, bench.snap.flows[local])
+        offset += 1
+    dut._log.info("clears at offsets 0 to %d, longest copy %d cycles", offset - 1, longest)
+    bench.compare(bench.snap, await bench.read_tables(True), "last snapshot")
+    await bench.drain()
+    bench.compare(bench.live, await bench.read_tables(False), "live")
