@@ -43,9 +43,13 @@ Function
    * - A starvation timer can restart one cycle early
      - A channel's offer drops for one cycle after a wheel-queue pop while the
        next head is read, which ends the starving run one cycle early.
-   * - Statistics table reads and the snapshot sweep use free sub-bank slots
-     - At full update duty on one sub-bank, a table read can wait beyond the
-       256-cycle bound of the specification. An assertion reports it.
+   * - ``test_saturated_sub_bank`` fails: statistics table reads and the
+       snapshot sweep use free sub-bank slots only
+     - A run of 800 updates to one sub-bank, the longest the bank budget
+       allows, keeps a live table read of that sub-bank waiting beyond the
+       256-cycle bound of the specification (``TableWithinLimit`` reports it).
+       The reserved slots and the displaced-update queue described under
+       Statistics in the design manual are not built yet.
 
 Verification
 ------------

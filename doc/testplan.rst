@@ -216,6 +216,11 @@ Corner cases
        is refused and leaves the snapshot equal to the model, and the later
        one empties the live counters. ``test_top_clear_snapshot`` checks the
        same through the registers, with ``ERR.TABLE`` against the model.
+   * - One statistics sub-bank saturated by updates
+     - ``test_saturated_sub_bank`` of ``test_stats`` sends runs of 800 updates
+       to the flows of one sub-bank with 54 idle cycles between them, reads
+       those flows back to back and fires a snapshot in the second run. Every
+       live read must finish within 256 cycles and the copy within 4,096.
    * - A whole port's flows due in one slot while their channel has no credit
      - In ``test_top_credits`` 32 flows on channel 2 fall due in the same cycle
        with four credits, and again while every return is held back.

@@ -28,6 +28,10 @@ CLOCK_PS = 2604
 INIT_CYCLES = 1024
 SWEEP_LIMIT = 4096
 TABLE_LIMIT = 256
+# The longest run of back-to-back updates that the bank budget allows, at most
+# 15 W / 16 + 50 in any W cycles, and the idle cycles that must follow it.
+RUN_ON = 800
+RUN_OFF = 54
 
 MASK32 = (1 << 32) - 1
 MASK40 = (1 << 40) - 1
@@ -228,7 +232,13 @@ class Bench:
     def stimulus(self):
         update = tx = rx = bank = None
         if self.traffic:
-            if random.random() < self.traffic.get("duty", 0.5):
+            runs = self.traffic.get("runs")
+            if runs is not None:
+                first, on, off = runs
+                busy = (self.cycle - first) % (on + off) < on
+            else:
+                busy = random.random() < self.traffic.get("duty", 0.5)
+            if busy:
                 update = self.random_update()
             if random.random() < self.traffic.get("events", 0.3):
                 tx = dict(cell=int(random.random() < 0.8), length=random.randrange(64, 257, 4),
@@ -544,5 +554,39 @@ async def test_clear_during_snapshot(dut):
         offset += 1
     dut._log.info("clears at offsets 0 to %d, longest copy %d cycles", offset - 1, longest)
     bench.compare(bench.snap, await bench.read_tables(True), "last snapshot")
+    await bench.drain()
+    bench.compare(bench.live, await bench.read_tables(False), "live")
+
+
+@cocotb.test()
+async def test_saturated_sub_bank(dut):
+    """Runs of updates on one sub-bank as long as the budget allows: live reads within 256 cycles, the copy within 4,096."""
+    bench = await start(dut, hist_base=0, hist_shift=8)
+    sub_bank = [local for local in range(bench.flows) if local % 4 == 1]
+    first = bench.cycle + 100
+    period = RUN_ON + RUN_OFF
+    bench.traffic = dict(events=0.3, flows="listed", locals=sub_bank, runs=(first, RUN_ON, RUN_OFF))
+    await bench.run(120)
+
+    # live reads of the saturated sub-bank back to back, a snapshot in the second run
+    p = None
+    latencies = []
+    while bench.cycle < first + 3 * period:
+        if p is None and bench.cycle >= first + period + 20:
+            p = bench.cycle
+            await bench.snapshot()
+        local = random.choice(sub_bank)
+        start_cycle = bench.cycle
+        got = await bench.read_flow(TABLE_LIVE, local)
+        latencies.append(bench.cycle - start_cycle)
+        assert got in [FLOW_INIT] + bench.history.get(local, []), f"flow {local} read {got}"
+        assert not bench.busy or bench.cycle - p <= SWEEP_LIMIT, bench.cycle - p
+    while bench.busy:
+        await bench.step()
+        assert bench.cycle - p <= SWEEP_LIMIT, bench.cycle - p
+    dut._log.info("%d reads, longest %d cycles, copy %d cycles",
+                  len(latencies), max(latencies), bench.busy_lengths[-1])
+    assert max(latencies) <= TABLE_LIMIT
+    bench.compare(bench.snap, await bench.read_tables(True), "snapshot")
     await bench.drain()
     bench.compare(bench.live, await bench.read_tables(False), "live")
