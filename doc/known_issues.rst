@@ -59,18 +59,13 @@ Function
        it. The receiver then counts a cell as lost that was never sent, which
        breaks the cell count identity of the sequence checker.
        ``test_top_time_steps`` (``SecondRunAfterStop``) fails on it.
-   * - Checker queue throughput
-     - A pop that leaves two entries can be followed by a cycle without a valid
-       head. The bank load stays within its budget, but the queue does not
-       sustain one pop a cycle at that depth.
-   * - Slow-path overrun count saturates at 255 per bank
-     - Beyond the misdelivery limit, sustained overload under-counts overruns.
-   * - Statistics table reads and the snapshot sweep use free sub-bank slots
-     - At full update duty on one sub-bank, a table read can wait beyond the
-       256-cycle bound of the specification. An assertion reports it.
-   * - A statistics clear during a snapshot's settling window
-     - Updates from before the boundary that arrive after the clear are missing
-       from the snapshot.
+   * - ``test_saturated_sub_bank`` fails: statistics table reads and the
+       snapshot sweep use free sub-bank slots only
+     - A run of 800 updates to one sub-bank, the longest the bank budget
+       allows, keeps a live table read of that sub-bank waiting beyond the
+       256-cycle bound of the specification (``TableWithinLimit`` reports it).
+       The reserved slots and the displaced-update queue described under
+       Statistics in the design manual are not built yet.
 
 Verification
 ------------

@@ -304,6 +304,31 @@ Corner cases
      - ``test_top_snapshot`` fires a snapshot while one flow receives a cell
        every other cycle, so its counters are being updated in the snapshot
        cycle. A second snapshot fires during the copy and must be refused.
+   * - A checker queue popped in every cycle down to its last entry
+     - The queue proof shows a head in the cycle after every pop that leaves
+       an entry (``QueueHeadAfterPop``), and the same property is bound into
+       both queues of every bank in ``test_checker``, whose over-limit case
+       drains the misdelivery queues at one record a cycle.
+   * - One bank overloaded far beyond the misdelivery limit
+     - In ``test_overrun_every_record`` of ``test_checker`` every other port
+       misdelivers to bank 0 at line rate for 2,000 cycles. Every record is
+       either applied once or counted as an overrun, and more than 255 are
+       counted. In ``test_top_rx_overload`` all eight ports send cells of bank 0
+       back to back for 3,000 cycles. ``OVERRUN`` of port 0 equals the model's
+       classified cells of the bank less the cells it counted by class, and the
+       bank's flows hold as many cells as its class counters.
+   * - A statistics clear during a snapshot
+     - ``test_clear_during_snapshot`` of ``test_stats`` fires a snapshot under
+       traffic and clears in its firing cycle, then one cycle later in each
+       round, up to one cycle past the longest copy seen. Every clear inside the copy
+       is refused and leaves the snapshot equal to the model, and the later
+       one empties the live counters. ``test_top_clear_snapshot`` checks the
+       same through the registers, with ``ERR.TABLE`` against the model.
+   * - One statistics sub-bank saturated by updates
+     - ``test_saturated_sub_bank`` of ``test_stats`` sends runs of 800 updates
+       to the flows of one sub-bank with 54 idle cycles between them, reads
+       those flows back to back and fires a snapshot in the second run. Every
+       live read must finish within 256 cycles and the copy within 4,096.
    * - A whole port's flows due in one slot while their channel has no credit
      - In ``test_top_credits`` 32 flows on channel 2 fall due in the same cycle
        with four credits, and again while every return is held back. In

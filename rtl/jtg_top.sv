@@ -150,6 +150,7 @@ module jtg_top
   bank_event_t bank_event[NUM_PORTS];
 
   logic [NUM_PORTS-1:0] clear_busy;
+  logic [NUM_PORTS-1:0] clear_refused;
   logic [NUM_PORTS-1:0] snap_busy;
   logic [NUM_PORTS-1:0] snap_copying;
   logic [NUM_PORTS-1:0] snap_done;
@@ -379,7 +380,9 @@ module jtg_top
         .init_done_o   (checker_init_done[p])
     );
 
-    assign bank_event[p] = checker_bank_event | slow_bank_event[p];
+    // the bank's own drop and the slow path's drops of one cycle add up
+    assign bank_event[p].overrun = checker_bank_event.overrun + slow_bank_event[p].overrun;
+    assign bank_event[p].late_merge = checker_bank_event.late_merge || slow_bank_event[p].late_merge;
 
     jtg_stats #(
         .PORT          (p),
@@ -399,6 +402,7 @@ module jtg_top
         .hist_shift_i      (hist_shift[p]),
         .clear_i           (clear_stats),
         .clear_busy_o      (clear_busy[p]),
+        .clear_refused_o   (clear_refused[p]),
         .snap_others_busy_i(|snap_copying),
         .snap_busy_o       (snap_busy[p]),
         .snap_copying_o    (snap_copying[p]),
@@ -439,7 +443,7 @@ module jtg_top
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      overrun[p]       = bank_event[p].overrun;
+      overrun[p]       = (bank_event[p].overrun != '0);
       late_merge[p]    = bank_event[p].late_merge;
       header_error[p]  = rx_event[p].header_error;
       framing_error[p] = rx_event[p].framing_error;
@@ -456,6 +460,7 @@ module jtg_top
     error_set[ErrLateMerge]      = |late_merge;
     error_set[ErrSnapRefused]    = |snap_refused;
     error_set[ErrSnapDone]       = snap_copy_done;
+    error_set[ErrTable]          = |clear_refused;
     error_set[ErrHeader]         = |header_error;
     error_set[ErrFraming]        = |framing_error;
     error_set[ErrCrc]            = |crc_error;

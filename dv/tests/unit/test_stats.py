@@ -28,6 +28,10 @@ CLOCK_PS = 2604
 INIT_CYCLES = 1024
 SWEEP_LIMIT = 4096
 TABLE_LIMIT = 256
+# The longest run of back-to-back updates that the bank budget allows, at most
+# 15 W / 16 + 50 in any W cycles, and the idle cycles that must follow it.
+RUN_ON = 800
+RUN_OFF = 54
 
 MASK32 = (1 << 32) - 1
 MASK40 = (1 << 40) - 1
@@ -40,7 +44,7 @@ UPDATE_FIELDS = (("flow", 16), ("cls", 3), ("lost", 32), ("length", 9), ("latenc
 TX_FIELDS = (("cell", 1), ("length", 9), ("dropped", 1), ("credit_overflow", 1))
 RX_FIELDS = (("cell", 1), ("header", 1), ("framing", 1), ("crc", 1), ("stale", 1),
              ("misdelivered", 1), ("arrival", 48))
-BANK_FIELDS = (("overrun", 1), ("late_merge", 1))
+BANK_FIELDS = (("overrun", 4), ("late_merge", 1))
 TIME_FIELDS = (("epoch", 8), ("now", 64), ("cycle", 48))
 EVENT_FIELDS = (("start", 1), ("stop", 1), ("apply", 1), ("snapshot", 1))
 REQUEST_FIELDS = (("valid", 1), ("table", 4), ("write", 1), ("index", 16), ("data", 512))
@@ -127,8 +131,7 @@ class Counters:
                 self.count(counter)
 
     def bank(self, event):
-        if event["overrun"]:
-            self.count(OVERRUN)
+        self.count(OVERRUN, event["overrun"])
         if event["late_merge"]:
             self.count(LATE_MERGE)
 
@@ -160,7 +163,10 @@ class Bench:
         self.response = None
         self.snapshot_request = False
         self.clear_request = False
+        self.clear_at = None
         self.clear_busy = False
+        self.clear_refusals_expected = 0
+        self.clear_refusals_seen = 0
 
     async def reset(self, hist_base=0, hist_shift=0):
         dut = self.dut
@@ -178,6 +184,7 @@ class Bench:
         dut.hist_shift_i.value = hist_shift
         dut.clear_i.value = 0
         dut.snap_others_busy_i.value = 0
+        self.clear_refused = dut.clear_refused_o
         dut.table_req_i.value = 0
         # no rising edge before the inputs above are in place
         Clock(dut.clk_i, CLOCK_PS, unit="ps").start(start_high=False)
@@ -206,6 +213,8 @@ class Bench:
         mode = self.traffic.get("flows", "mixed")
         if mode == "single":
             local = 0
+        elif mode == "listed":
+            local = random.choice(self.traffic["locals"])
         elif mode == "mixed" and random.random() < 0.35:
             local = random.choice(self.recent_flows)
         else:
@@ -223,7 +232,13 @@ class Bench:
     def stimulus(self):
         update = tx = rx = bank = None
         if self.traffic:
-            if random.random() < self.traffic.get("duty", 0.5):
+            runs = self.traffic.get("runs")
+            if runs is not None:
+                first, on, off = runs
+                busy = (self.cycle - first) % (on + off) < on
+            else:
+                busy = random.random() < self.traffic.get("duty", 0.5)
+            if busy:
                 update = self.random_update()
             if random.random() < self.traffic.get("events", 0.3):
                 tx = dict(cell=int(random.random() < 0.8), length=random.randrange(64, 257, 4),
@@ -232,7 +247,9 @@ class Bench:
                           framing=int(random.random() < 0.1), crc=int(random.random() < 0.1),
                           stale=int(random.random() < 0.1), misdelivered=int(random.random() < 0.1),
                           arrival=max(self.last_rx_arrival, self.cycle - random.randint(1, 40)))
-                bank = dict(overrun=int(random.random() < 0.2), late_merge=int(random.random() < 0.2))
+                # a bank can drop a record from every port in one cycle
+                overrun = random.choice((1, 1, 2, 9)) if random.random() < 0.2 else 0
+                bank = dict(overrun=overrun, late_merge=int(random.random() < 0.2))
         if self.cycle in self.forced:
             update = self.forced.pop(self.cycle)
         return update, tx, rx, bank
@@ -287,11 +304,18 @@ class Bench:
                 self.snap.bank(bank)
         dut.bank_event_i.value = pack(BANK_FIELDS, bank or {})
 
+        # a clear is refused while a snapshot is busy, from its firing cycle on
+        if self.clear_at == cycle:
+            self.clear_request = True
+            self.clear_at = None
         dut.clear_i.value = int(self.clear_request)
         if self.clear_request:
             self.clear_request = False
-            self.live = Counters(self.flows)
-            self.history = {}
+            if self.busy:
+                self.clear_refusals_expected += 1
+            else:
+                self.live = Counters(self.flows)
+                self.history = {}
         dut.events_i.value = pack(EVENT_FIELDS, dict(snapshot=int(snapshot)))
         dut.time_i.value = pack(TIME_FIELDS, dict(cycle=cycle, now=cycle * 170666))
         if self.request is not None:
@@ -313,6 +337,8 @@ class Bench:
             self.boundary = None
         if int(dut.snap_refused_o.value):
             self.refusals_seen += 1
+        if int(self.clear_refused.value):
+            self.clear_refusals_seen += 1
         self.clear_busy = bool(int(dut.clear_busy_o.value))
         response = dut.table_rsp_o.value.to_unsigned()
         if response >> 513:
@@ -488,3 +514,79 @@ async def test_clear(dut):
     await bench.run(600)
     await bench.drain()
     bench.compare(bench.live, await bench.read_tables(False), "live after clear")
+
+
+@cocotb.test()
+async def test_clear_during_snapshot(dut):
+    """A clear in every cycle from the snapshot's firing to the end of its copy is refused, a later one is taken."""
+    bench = await start(dut, hist_base=2000, hist_shift=6)
+    locals_used = sorted({0, 1, 2, 3, bench.flows // 2 + 1, bench.flows - 1})
+    offset = 0
+    longest = 0
+    while offset <= longest + 1:
+        bench.traffic = dict(duty=0.6, events=0.5, flows="listed", locals=locals_used)
+        await bench.run(random.randint(30, 90))
+        p = bench.cycle
+        bench.clear_at = p + offset
+        refused = bench.clear_refusals_expected
+        await bench.snapshot()
+        while bench.busy:
+            await bench.step()
+            assert bench.cycle - p <= SWEEP_LIMIT
+        longest = max(longest, bench.busy_lengths[-1])
+
+        # a clear after the copy is taken with the traffic stopped, so the model can follow it
+        if bench.clear_at is not None:
+            await bench.drain()
+            while bench.clear_at is not None:
+                await bench.step()
+            await bench.step()
+            while bench.clear_busy:
+                await bench.step()
+            assert bench.clear_refusals_expected == refused
+        else:
+            assert bench.clear_refusals_expected == refused + 1, offset
+        assert bench.clear_refusals_seen == bench.clear_refusals_expected, offset
+
+        for local in locals_used:
+            got = await bench.read_flow(TABLE_SNAP, local)
+            assert got == bench.snap.flows[local], (offset, local, got, bench.snap.flows[local])
+        offset += 1
+    dut._log.info("clears at offsets 0 to %d, longest copy %d cycles", offset - 1, longest)
+    bench.compare(bench.snap, await bench.read_tables(True), "last snapshot")
+    await bench.drain()
+    bench.compare(bench.live, await bench.read_tables(False), "live")
+
+
+@cocotb.test()
+async def test_saturated_sub_bank(dut):
+    """Runs of updates on one sub-bank as long as the budget allows: live reads within 256 cycles, the copy within 4,096."""
+    bench = await start(dut, hist_base=0, hist_shift=8)
+    sub_bank = [local for local in range(bench.flows) if local % 4 == 1]
+    first = bench.cycle + 100
+    period = RUN_ON + RUN_OFF
+    bench.traffic = dict(events=0.3, flows="listed", locals=sub_bank, runs=(first, RUN_ON, RUN_OFF))
+    await bench.run(120)
+
+    # live reads of the saturated sub-bank back to back, a snapshot in the second run
+    p = None
+    latencies = []
+    while bench.cycle < first + 3 * period:
+        if p is None and bench.cycle >= first + period + 20:
+            p = bench.cycle
+            await bench.snapshot()
+        local = random.choice(sub_bank)
+        start_cycle = bench.cycle
+        got = await bench.read_flow(TABLE_LIVE, local)
+        latencies.append(bench.cycle - start_cycle)
+        assert got in [FLOW_INIT] + bench.history.get(local, []), f"flow {local} read {got}"
+        assert not bench.busy or bench.cycle - p <= SWEEP_LIMIT, bench.cycle - p
+    while bench.busy:
+        await bench.step()
+        assert bench.cycle - p <= SWEEP_LIMIT, bench.cycle - p
+    dut._log.info("%d reads, longest %d cycles, copy %d cycles",
+                  len(latencies), max(latencies), bench.busy_lengths[-1])
+    assert max(latencies) <= TABLE_LIMIT
+    bench.compare(bench.snap, await bench.read_tables(True), "snapshot")
+    await bench.drain()
+    bench.compare(bench.live, await bench.read_tables(False), "live")
