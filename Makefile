@@ -30,7 +30,7 @@ SDC := $(ROOT)/syn/$(TOP).sdc
 PARAM_NAMES := NUM_PORTS FLOWS_PER_PORT WINDOW
 CONFIGS := 8_512_64 2_64_32 4_256_128 2_512_128 4_64_64 2_256_64 8_512_32 8_512_128
 DEFAULT_CONFIG := $(firstword $(CONFIGS))
-ELAB_CONFIGS := $(DEFAULT_CONFIG) 2_64_32
+ELAB_CONFIGS := $(DEFAULT_CONFIG) 2_64_32 4_256_128
 # -G words of one configuration
 comma := ,
 space := $(subst ,, )
