@@ -13,10 +13,13 @@
 #
 # DIR is the build folder of the configuration; the run starts in the
 # current folder. The top runs in two states from a random start drawn from
-# SEED, or in four states from X where JTG_TWO_STATE=0.
+# SEED, or in four states from X where JTG_TWO_STATE=0. Where JTG_NETLIST is
+# set the design is a netlist, and the cell models' timing is left out.
 set -euo pipefail
 
 sim=poppy
+gate=()
+[[ -n ${JTG_NETLIST:-} ]] && gate=(-nospecify)
 usage() { echo "usage: $0 name|version|build DIR FILELIST TOP ..|run DIR FILELIST TOP SEED .." >&2; exit 2; }
 [[ $# -ge 1 ]] || usage
 cmd=$1
@@ -34,7 +37,7 @@ case $cmd in
     shift 3
     mkdir -p "$dir/cache"
     exec "$sim" sim --lint-only -f "$flist" --top "$top" --timescale 1ns/1ps \
-      --cache "$dir/cache" "$@"
+      "${gate[@]}" --cache "$dir/cache" "$@"
     ;;
   run)
     [[ $# -ge 4 ]] || usage
@@ -47,7 +50,7 @@ case $cmd in
     [[ $JTG_TWO_STATE == 0 ]] && start=()
     mkdir -p "$dir/cache"
     exec "$sim" sim -f "$flist" --top "$top" --timescale 1ns/1ps --seed "$seed" \
-      "${start[@]}" --cache "$dir/cache" -vpi "$vpi" "$@"
+      "${start[@]}" "${gate[@]}" --cache "$dir/cache" -vpi "$vpi" "$@"
     ;;
   *)
     usage

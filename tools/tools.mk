@@ -40,9 +40,10 @@ SYNTH_MACRO_LIBS := $(addprefix $(SYNTH_LIB_DIR)/, \
   fakeregfile_32x46.lib fakeregfile_64x64.lib fakeregfile_128x64.lib)
 # the platform's own list
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
-SYNTH_THREADS ?= $(NPROC)
-# $(1): file list, $(2): SDC, $(3): output folder, $(4): defines, $(5): -G words
-SYNTH_CMD = gatesyn $(TOOLS_DIR)/synth.tcl top $(TOP) filelist $(1) sdc $(2) \
+SYNTH_THREADS ?= 4
+# $(1): file list, $(2): SDC, $(3): output folder, $(4): defines, $(5): -G words,
+# $(6): top (TOP when empty)
+SYNTH_CMD = gatesyn $(TOOLS_DIR)/synth.tcl top $(or $(6),$(TOP)) filelist $(1) sdc $(2) \
   out $(3) stages $(3)/stages reset rst_ni threads $(SYNTH_THREADS) \
   libs '$(SYNTH_LIBS) $(if $(filter JTG_ASAP7_MACROS,$(4)),$(SYNTH_MACRO_LIBS))' \
   dont_use '$(SYNTH_DONT_USE)' defines '$(4)' params '$(patsubst -G%,%,$(5))'
@@ -51,19 +52,20 @@ SYNTH_CMD = gatesyn $(TOOLS_DIR)/synth.tcl top $(TOP) filelist $(1) sdc $(2) \
 # Proves the synthesis netlist equal to the RTL: writes the reference, the job
 # and runs the checker in $(2), with its inputs one folder below (in/), as the
 # checker wants. $(1): synthesis folder (TOP.v, stages/), $(2): folder,
-# $(3): file list, $(4): defines, $(5): -G words. Only exit 0 is a proof.
+# $(3): file list, $(4): defines, $(5): -G words, $(6): top (TOP when empty),
+# $(7): netlist to prove (the synthesis one when empty). Only exit 0 is a proof.
 EQUIV_LIBS = $(SYNTH_LIBS) $(if $(filter JTG_ASAP7_MACROS,$(4)),$(SYNTH_MACRO_LIBS))
 EQUIV_BUDGET_S ?= 1800
-EQUIV_CMD = rm -rf $(2); mkdir -p $(2)/in; cp $(1)/$(TOP).v $(2)/in/net.v; \
+EQUIV_CMD = rm -rf $(2); mkdir -p $(2)/in; cp $(or $(7),$(1)/$(or $(6),$(TOP)).v) $(2)/in/net.v; \
   cp -r $(1)/stages $(2)/in/st; \
-  gatesyn ref --top $(TOP) $(addprefix --lib ,$(EQUIV_LIBS)) -o $(2)/in/ref.v \
+  gatesyn ref --top $(or $(6),$(TOP)) $(addprefix --lib ,$(EQUIV_LIBS)) -o $(2)/in/ref.v \
     --findings $(2)/findings.txt -f $(3) $(addprefix -D,$(4)) $(5) > $(2)/ref.log 2>&1 \
     || { tail -n 20 $(2)/ref.log; exit 1; }; \
   { echo "input_paths:"; \
     echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
     echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-    echo "verilog_design1_top: '$(TOP)'"; \
-    echo "verilog_design2_top: '$(TOP)'"; \
+    echo "verilog_design1_top: '$(or $(6),$(TOP))'"; \
+    echo "verilog_design2_top: '$(or $(6),$(TOP))'"; \
     echo "liberty_files: [$(subst $(space),$(comma) ,$(patsubst %,'%',$(strip $(EQUIV_LIBS))))]"; \
     echo "mode: replace"; \
     echo "golden_x: free"; \
@@ -75,7 +77,9 @@ EQUIV_CMD = rm -rf $(2); mkdir -p $(2)/in; cp $(1)/$(TOP).v $(2)/in/net.v; \
   grep -i 'verdict' equiv.log || tail -n 20 equiv.log; exit $$rc
 
 # --- place and route ---------------------------------------------------------
-# The ORFS flow with the router as its OpenROAD and the synthesis netlist.
-# $(1): ORFS config.mk, $(2): netlist.
+# The ORFS flow with the router as its OpenROAD and the synthesis netlist,
+# run in the current folder. $(1): ORFS config.mk, $(2): netlist, $(3): more
+# make words (variables of the config).
+PNR_CORES ?= 4
 PNR_CMD = make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) \
-  OPENROAD_EXE=$(shell command -v laypnr) SYNTH_NETLIST_FILES=$(2) NUM_CORES=$(NPROC)
+  OPENROAD_EXE=$(shell command -v laypnr) SYNTH_NETLIST_FILES=$(2) NUM_CORES=$(PNR_CORES) $(3)
