@@ -61,7 +61,8 @@ PYTEST_OPTS = -o cache_dir=$(BUILD)/pytest_cache -rfE -v --show-capture=no \
   -n $(TEST_JOBS) --dist loadgroup
 PYTEST = $(PYTHON) -m pytest $(PYTEST_PATHS) $(PYTEST_OPTS)
 
-.PHONY: help lint elab test coverage synth equiv formal mutants tools clean
+.PHONY: help lint elab test coverage synth equiv formal mutants tools clean \
+  pnr pnr-synth pnr-layout pnr-report pnr-equiv netlist-test
 
 help:
 	@echo "make lint      Verilator -Wall and slang on $(TOP), each configuration"
@@ -70,6 +71,9 @@ help:
 	@echo "make coverage  cocotb tests on Verilator with line and user coverage"
 	@echo "make synth     synthesis of the default $(TOP), ASAP7 slow corner, 384 MHz"
 	@echo "make equiv     the synthesis netlist proved equal to the RTL"
+	@echo "make pnr       layout of one unit, PNR_UNIT=unit (ASAP7, WC and BC corners, 384 MHz)"
+	@echo "make pnr-equiv the routed netlist of PNR_UNIT proved equal to the RTL"
+	@echo "make netlist-test  the synthesis netlist of $(TOP) at $(PNR_CONFIG), from X, in the simulator"
 	@echo "make formal    SymbiYosys proofs in formal/ (table in the output, logs in build/formal/)"
 	@echo "make mutants   mutation runs, MUTANT_UNITS=\"unit ..\" (rows in dv/mutants.tsv)"
 	@echo "make tools     versions of the tools"
@@ -161,6 +165,72 @@ equiv:
 	@test -s $(BUILD)/synth/$(TOP).v || { echo "equiv: no netlist; run make synth"; exit 1; }
 	@cd $(DESIGN_ROOT); \
 	$(call EQUIV_CMD,$(BUILD)/synth,$(BUILD)/equiv,$(FILELIST),$(SYNTH_DEFINES),$(call gparams,$(DEFAULT_CONFIG)))
+
+# Layout. The whole block is far past what the router takes in one piece, so
+# it is laid out a unit at a time, at the smallest configuration, from the
+# one config and SDC of syn/. Each unit's folder is build/pnr/UNIT/.
+PNR_CONFIG ?= 2_64_32
+PNR_UNITS := jtg_builder jtg_verifier jtg_checker jtg_stats jtg_control \
+  jtg_credit jtg_slowpath jtg_timebase jtg_sched
+PNR_UNIT ?= jtg_builder
+PNR_DIR = $(BUILD)/pnr/$(PNR_UNIT)
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base
+# the configuration's parameters that each unit has
+unit_params_jtg_builder :=
+unit_params_jtg_timebase :=
+unit_params_jtg_credit := NUM_PORTS
+unit_params_jtg_verifier := NUM_PORTS FLOWS_PER_PORT
+unit_params_jtg_slowpath := NUM_PORTS FLOWS_PER_PORT
+unit_params_jtg_sched := NUM_PORTS FLOWS_PER_PORT
+unit_params_jtg_stats := NUM_PORTS FLOWS_PER_PORT
+unit_params_jtg_checker := NUM_PORTS FLOWS_PER_PORT WINDOW
+unit_params_jtg_control := NUM_PORTS FLOWS_PER_PORT WINDOW
+unit_gparams = $(filter $(foreach n,$(unit_params_$(1)),-G$(n)=%),$(call gparams,$(2)))
+
+pnr: pnr-synth pnr-layout pnr-report
+
+pnr-synth:
+	@test -n "$(filter $(PNR_UNIT),$(PNR_UNITS))" || { echo "pnr: PNR_UNIT is one of: $(PNR_UNITS)"; exit 1; }
+	@for lib in $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS); do test -f $$lib \
+	  || { echo "pnr: no Liberty file $$lib (is FLOW_HOME set?)"; exit 1; }; done
+	@rm -rf $(PNR_DIR); mkdir -p $(PNR_DIR)/synth; cd $(DESIGN_ROOT); \
+	$(call SYNTH_CMD,$(FILELIST),$(SDC),$(PNR_DIR)/synth,$(SYNTH_DEFINES),$(call unit_gparams,$(PNR_UNIT),$(PNR_CONFIG)),$(PNR_UNIT)) \
+	  > $(PNR_DIR)/synth/synth.log 2>&1 || { tail -n 40 $(PNR_DIR)/synth/synth.log; exit 1; }; \
+	grep -E '^(cells|worst_slack_ps) ' $(PNR_DIR)/synth/summary.txt | sed 's/^/pnr: $(PNR_UNIT): synthesis /'
+
+pnr-layout:
+	@test -s $(PNR_DIR)/synth/$(PNR_UNIT).v || { echo "pnr: no netlist; run make pnr-synth"; exit 1; }
+	@cd $(PNR_DIR); echo "pnr: $(PNR_UNIT): layout, log in build/pnr/$(PNR_UNIT)/flow.log"; \
+	$(call PNR_CMD,$(ROOT)/syn/config.mk,$(PNR_DIR)/synth/$(PNR_UNIT).v,DESIGN_NAME=$(PNR_UNIT) DESIGN_NICKNAME=$(PNR_UNIT)) \
+	  > flow.log 2>&1 || { tail -n 40 flow.log; exit 1; }
+
+pnr-report:
+	@$(PYTHON) $(ROOT)/scripts/pnr_report.py $(PNR_DIR) $(PNR_UNIT)
+
+# The routed netlist of PNR_UNIT against its RTL (after make pnr).
+pnr-equiv:
+	@test -s $(PNR_RESULTS)/6_final.v || { echo "pnr-equiv: no routed netlist; run make pnr"; exit 1; }
+	@cd $(DESIGN_ROOT); \
+	$(call EQUIV_CMD,$(PNR_DIR)/synth,$(PNR_DIR)/equiv,$(FILELIST),$(SYNTH_DEFINES),$(call unit_gparams,$(PNR_UNIT),$(PNR_CONFIG)),$(PNR_UNIT),$(PNR_RESULTS)/6_final.v)
+
+# The synthesis netlist of the top at PNR_CONFIG, with the PDK's cell models
+# and the macro models, runs NETLIST_TESTS in the simulator in four states
+# from X. Every test checks that the control outputs are known from reset on.
+NETLIST_DIR := $(BUILD)/netlist
+NETLIST_TESTS ?= test_top_constant_rate
+CELL_MODELS = $(sort $(wildcard $(SYNTH_PLATFORM)/verilog/stdcell/*RVT*.v)) \
+  $(SYNTH_PLATFORM)/verilog/stdcell/empty.v
+netlist-test:
+	@test -n "$(CELL_MODELS)" -a -f $(SYNTH_PLATFORM)/verilog/stdcell/empty.v \
+	  || { echo "netlist-test: no cell models in $(SYNTH_PLATFORM)/verilog/stdcell"; exit 1; }
+	@rm -rf $(NETLIST_DIR); mkdir -p $(NETLIST_DIR)/synth; cd $(DESIGN_ROOT); \
+	$(call SYNTH_CMD,$(FILELIST),$(SDC),$(NETLIST_DIR)/synth,$(SYNTH_DEFINES),$(call gparams,$(PNR_CONFIG))) \
+	  > $(NETLIST_DIR)/synth/synth.log 2>&1 || { tail -n 40 $(NETLIST_DIR)/synth/synth.log; exit 1; }; \
+	grep -E '^cells ' $(NETLIST_DIR)/synth/summary.txt | sed 's/^/netlist-test: $(PNR_CONFIG): /'
+	@printf '%s\n' $(CELL_MODELS) $(MACRO_MODELS) $(NETLIST_DIR)/synth/$(TOP).v > $(NETLIST_DIR)/netlist.f
+	JTG_NETLIST=$(NETLIST_DIR)/netlist.f JTG_NETLIST_CONFIG=$(PNR_CONFIG) JTG_BUILD_DIR=$(NETLIST_DIR)/sim \
+	  JTG_TESTS="$(NETLIST_TESTS)" $(PYTHON) -m pytest $(ROOT)/dv/runner.py $(PYTEST_OPTS) \
+	  --junitxml=$(NETLIST_DIR)/junit.xml $(PYTEST_ARGS)
 
 # Every task of formal/*.sby, in parallel; fails unless each one passed.
 formal:

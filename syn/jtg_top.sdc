@@ -1,5 +1,5 @@
-# jtg_top timing constraints: one clock, ASAP7 slow corner, 384 MHz.
-# Times in ps and capacitances in fF, the units of the ASAP7 libraries.
+# Timing constraints of jtg_top, and of each unit laid out alone: one clock,
+# 384 MHz. Times in ps and capacitances in fF, the units of the ASAP7 libraries.
 
 set clk_period 2604
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
@@ -7,7 +7,9 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # The fabric's registers launch and capture the ports on clk_i: inputs come
 # 30 % into the cycle, outputs must be there 30 % before its end, and the
 # fabric holds each input at least 5 % and needs each output held 5 % past
-# the edge.
+# the edge. A unit laid out alone gets the same budget at its own ports, so a
+# path that runs through logic on both sides of a unit boundary is timed in
+# full only at the top.
 set io_max [expr {0.30 * $clk_period}]
 set io_min [expr {0.05 * $clk_period}]
 set inputs [all_inputs -no_clocks]
