@@ -44,6 +44,10 @@ Environment (make sets it; defaults in brackets):
   JTG_FIRST_SET  1: only the first parameter set of each module
   JTG_FIRST_SET_SIMS  simulators that run only the first parameter set []
   JTG_SIM_TEAM   wrapper of the team simulator [tools/sim_team.sh]
+  JTG_NETLIST    file list of a netlist of the top with its cell and macro
+                 models: the team simulator alone runs it in four states,
+                 from X, in place of the RTL []
+  JTG_NETLIST_CONFIG  the netlist's configuration, which every case takes
   JTG_CONFIGS, JTG_PARAM_NAMES  configurations [asked of make]
   WAVES          1: record waves
 """
@@ -107,6 +111,8 @@ FIRST_SET_SIMS = os.environ.get("JTG_FIRST_SET_SIMS", "").replace(",", " ").spli
 # one pytest run, shared by its xdist workers
 SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or f"pid{os.getpid()}-{time.time()}"
 WAVES = os.environ.get("WAVES") == "1"
+NETLIST = os.environ.get("JTG_NETLIST") or None
+NETLIST_CONFIG = os.environ.get("JTG_NETLIST_CONFIG") or None
 
 
 class FlowError(Exception):
@@ -226,6 +232,10 @@ def discover():
             chosen += [p for p in hits if p not in chosen]
         paths = chosen
     sims = ["verilator"] if COVERAGE else ["verilator", team_sim_name()]
+    if NETLIST:
+        if COVERAGE or not NETLIST_CONFIG:
+            raise FlowError("JTG_NETLIST needs JTG_NETLIST_CONFIG and no coverage")
+        sims = sims[1:]
     wanted_sims = os.environ.get("JTG_SIMS", "").replace(",", " ").split()
     for sim in wanted_sims:
         if sim not in sims:
@@ -243,6 +253,11 @@ def discover():
             raise FlowError(f"{path}: DEFINES must be a dict")
         timeout_s = float(settings.get("TIMEOUT_S", DEFAULT_TIMEOUT_S))
         sets = parameter_sets(path, top, settings.get("PARAMETER_SETS"))
+        # a netlist is one configuration of the top
+        if NETLIST:
+            if top != TOP:
+                continue
+            sets = [(config_params(NETLIST_CONFIG), NETLIST_CONFIG)]
         if FIRST_SET:
             sets = sets[:1]
         for number, (params, set_name) in enumerate(sets):
@@ -251,7 +266,7 @@ def discover():
                     continue
                 cases.append(Case(path.stem, path, sim, top, tuple(sorted(params.items())),
                                   set_name, sources, includes, tuple(sorted(defines.items())),
-                                  timeout_s, bool(settings.get("FOUR_STATE", False))))
+                                  timeout_s, bool(settings.get("FOUR_STATE", False)) or bool(NETLIST)))
     if not cases:
         raise FlowError(f"no cocotb test module (test_*.py) in {TESTS_DIR}")
     return cases
@@ -261,10 +276,10 @@ def discover():
 
 def read_filelist():
     """Sources and include folders of rtl/<top>.f, relative to RTL_DIR's parent."""
-    flist = RTL_DIR / f"{TOP}.f"
+    flist = repo_path(NETLIST) if NETLIST else RTL_DIR / f"{TOP}.f"
     if not flist.is_file():
         raise FlowError(f"no file list {flist}")
-    base = RTL_DIR.parent
+    base = flist.parent if NETLIST else RTL_DIR.parent
     sources, incdirs = [], []
     for number, line in enumerate(flist.read_text().splitlines(), 1):
         line = line.strip()
@@ -309,6 +324,8 @@ def case_sources(case):
 
 def build_dir(case):
     sim = f"{case.sim}-coverage" if COVERAGE else case.sim
+    if NETLIST:
+        return BUILD_DIR / sim / f"netlist-{case.set_name}"
     if case.top == TOP and not (case.sources or case.defines):
         return BUILD_DIR / sim / case.set_name
     key = hashlib.sha256(repr((case.sources, case.includes, case.defines)).encode()).hexdigest()
@@ -439,6 +456,8 @@ def read_results(path):
 
 
 def team_words(case):
+    if NETLIST:
+        return []
     return ([f"-G{k}={v}" for k, v in case.params]
             + [f"-D{k}={v}" for k, v in case.defines])
 

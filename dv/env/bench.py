@@ -203,6 +203,7 @@ class Bench:
         self.write_accept_cycles = deque()
         self.irq_trace = []
         self.reset_low_outputs = []
+        self.unknown_outputs = []
         self.cycle_limit = None
         self.watchdog_tripped = None
         self.waiters = []
@@ -242,7 +243,10 @@ class Bench:
         dut = self.dut
         for name in ("tx_tvalid_o", "rx_tready_o", "credit_tready_o", "irq_o", "s_axil_awready_o",
                      "s_axil_wready_o", "s_axil_bvalid_o", "s_axil_arready_o", "s_axil_rvalid_o"):
-            if value_of(getattr(dut, name)):
+            handle = getattr(dut, name)
+            if not handle.value.is_resolvable:
+                self.unknown_outputs.append((when, name))
+            elif value_of(handle):
                 self.reset_low_outputs.append((when, name))
 
     async def _loop(self):

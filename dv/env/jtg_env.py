@@ -100,6 +100,9 @@ class JtgTest(uvm_test):
         await self.scenario()
 
     def check_phase(self):
+        # a four-state run starts from X: every control output is known from reset on
+        for when, name in self.env.bench.unknown_outputs[:5]:
+            self.env.scoreboard.error(f"{name} unknown {when}")
         errors = self.env.scoreboard.errors
         for note in self.env.scoreboard.notes:
             self.logger.info(note)
