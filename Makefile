@@ -171,8 +171,12 @@ equiv:
 # one config and SDC of syn/. Each unit's folder is build/pnr/UNIT/.
 PNR_CONFIG ?= 2_64_32
 PNR_UNITS := jtg_builder jtg_verifier jtg_checker jtg_stats jtg_control \
-  jtg_credit jtg_slowpath jtg_timebase jtg_sched
+  jtg_credit jtg_slowpath jtg_timebase jtg_sched jtg_sched_form \
+  jtg_sched_profile jtg_sched_slip jtg_sched_wheel jtg_sched_queue jtg_sched_choice \
+  jtg_sched_links
 PNR_UNIT ?= jtg_builder
+# more settings of the flow for one run, for example ASAP7_USE_VT="RVT LVT"
+PNR_FLOW_ARGS ?=
 PNR_DIR = $(BUILD)/pnr/$(PNR_UNIT)
 PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base
 # the configuration's parameters that each unit has
@@ -185,7 +189,13 @@ unit_params_jtg_sched := NUM_PORTS FLOWS_PER_PORT
 unit_params_jtg_stats := NUM_PORTS FLOWS_PER_PORT
 unit_params_jtg_checker := NUM_PORTS FLOWS_PER_PORT WINDOW
 unit_params_jtg_control := NUM_PORTS FLOWS_PER_PORT WINDOW
-unit_gparams = $(filter $(foreach n,$(unit_params_$(1)),-G$(n)=%),$(call gparams,$(2)))
+unit_params_jtg_sched_profile :=
+$(foreach u,form slip wheel queue choice,$(eval unit_params_jtg_sched_$(u) := FLOWS_PER_PORT))
+# the link store takes its sizes from jtg_sched (FLOWS_PER_PORT, and the
+# write and read ports that the scheduler gives it)
+unit_words_jtg_sched_links = -GFLOWS=$(word 2,$(subst _, ,$(1))) -GWRITES=20 -GREADS=2
+unit_gparams = $(filter $(foreach n,$(unit_params_$(1)),-G$(n)=%),$(call gparams,$(2))) \
+  $(call unit_words_$(1),$(2))
 
 pnr: pnr-synth pnr-layout pnr-report
 
@@ -201,7 +211,7 @@ pnr-synth:
 pnr-layout:
 	@test -s $(PNR_DIR)/synth/$(PNR_UNIT).v || { echo "pnr: no netlist; run make pnr-synth"; exit 1; }
 	@cd $(PNR_DIR); echo "pnr: $(PNR_UNIT): layout, log in build/pnr/$(PNR_UNIT)/flow.log"; \
-	$(call PNR_CMD,$(ROOT)/syn/config.mk,$(PNR_DIR)/synth/$(PNR_UNIT).v,DESIGN_NAME=$(PNR_UNIT) DESIGN_NICKNAME=$(PNR_UNIT)) \
+	$(call PNR_CMD,$(ROOT)/syn/config.mk,$(PNR_DIR)/synth/$(PNR_UNIT).v,DESIGN_NAME=$(PNR_UNIT) DESIGN_NICKNAME=$(PNR_UNIT) $(PNR_FLOW_ARGS)) \
 	  > flow.log 2>&1 || { tail -n 40 flow.log; exit 1; }
 
 pnr-report:
@@ -214,10 +224,14 @@ pnr-equiv:
 	$(call EQUIV_CMD,$(PNR_DIR)/synth,$(PNR_DIR)/equiv,$(FILELIST),$(SYNTH_DEFINES),$(call unit_gparams,$(PNR_UNIT),$(PNR_CONFIG)),$(PNR_UNIT),$(PNR_RESULTS)/6_final.v)
 
 # The synthesis netlist of the top at PNR_CONFIG, with the PDK's cell models
-# and the macro models, runs NETLIST_TESTS in the simulator in four states
-# from X. Every test checks that the control outputs are known from reset on.
+# and the macro models, runs NETLIST_TESTS (the tests that NETLIST_FILTER
+# matches) in the simulator in four states from X. Every test checks that the
+# control outputs are known from reset on. The simulator runs the netlist
+# under cocotb at a few cycles a second, hence the long time limit.
 NETLIST_DIR := $(BUILD)/netlist
-NETLIST_TESTS ?= test_top_constant_rate
+NETLIST_TESTS ?= test_top_back_to_back
+NETLIST_FILTER ?= BackToBack64
+NETLIST_TIMEOUT_S ?= 7200
 CELL_MODELS = $(sort $(wildcard $(SYNTH_PLATFORM)/verilog/stdcell/*RVT*.v)) \
   $(SYNTH_PLATFORM)/verilog/stdcell/empty.v
 netlist-test:
@@ -229,7 +243,7 @@ netlist-test:
 	grep -E '^cells ' $(NETLIST_DIR)/synth/summary.txt | sed 's/^/netlist-test: $(PNR_CONFIG): /'
 	@printf '%s\n' $(CELL_MODELS) $(MACRO_MODELS) $(NETLIST_DIR)/synth/$(TOP).v > $(NETLIST_DIR)/netlist.f
 	JTG_NETLIST=$(NETLIST_DIR)/netlist.f JTG_NETLIST_CONFIG=$(PNR_CONFIG) JTG_BUILD_DIR=$(NETLIST_DIR)/sim \
-	  JTG_TESTS="$(NETLIST_TESTS)" $(PYTHON) -m pytest $(ROOT)/dv/runner.py $(PYTEST_OPTS) \
+	  JTG_TESTS="$(NETLIST_TESTS)" COCOTB_TEST_FILTER="$(NETLIST_FILTER)" JTG_TIMEOUT_S=$(NETLIST_TIMEOUT_S) $(PYTHON) -m pytest $(ROOT)/dv/runner.py $(PYTEST_OPTS) \
 	  --junitxml=$(NETLIST_DIR)/junit.xml $(PYTEST_ARGS)
 
 # Every task of formal/*.sby, in parallel; fails unless each one passed.

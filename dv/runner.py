@@ -48,6 +48,7 @@ Environment (make sets it; defaults in brackets):
                  models: the team simulator alone runs it in four states,
                  from X, in place of the RTL []
   JTG_NETLIST_CONFIG  the netlist's configuration, which every case takes
+  JTG_TIMEOUT_S  wall clock of each run, in place of the modules' TIMEOUT_S []
   JTG_CONFIGS, JTG_PARAM_NAMES  configurations [asked of make]
   WAVES          1: record waves
 """
@@ -251,7 +252,7 @@ def discover():
         defines = settings.get("DEFINES", {})
         if not isinstance(defines, dict):
             raise FlowError(f"{path}: DEFINES must be a dict")
-        timeout_s = float(settings.get("TIMEOUT_S", DEFAULT_TIMEOUT_S))
+        timeout_s = float(os.environ.get("JTG_TIMEOUT_S") or settings.get("TIMEOUT_S", DEFAULT_TIMEOUT_S))
         sets = parameter_sets(path, top, settings.get("PARAMETER_SETS"))
         # a netlist is one configuration of the top
         if NETLIST:
