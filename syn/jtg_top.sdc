@@ -23,5 +23,7 @@ set_load 2.0 [all_outputs]
 
 # rst_ni is asynchronous: it only reaches the reset synchronizer and the
 # asynchronous clears, and its release is timed by the synchronizer, not by
-# this clock, so no path from the port is timed.
+# this clock, so no path from the port is timed. On a unit laid out alone,
+# rst_ni is the synchronizer's output, whose release to the clears of that
+# unit is then timed only in synthesis of the top.
 set_false_path -from [get_ports rst_ni]
