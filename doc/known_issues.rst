@@ -25,9 +25,37 @@ Timing and area
        default configuration is dominated by them.
    * - ``make synth`` figures are not in the README
      - The default configuration was not synthesized on this revision.
-   * - ``make pnr`` is not wired
-     - The place-and-route command exists in the tool include but has never been
-       run.
+   * - The block is laid out unit by unit
+     - The smallest configuration synthesizes to 345,592 cells, far past the
+       40,000 cells of one layout, so each unit is laid out alone with the
+       top's port budget at its ports. A path through logic on both sides of
+       a unit boundary is timed in full only by synthesis of the top, where
+       the worst slack at the smallest configuration is -836 ps: from the
+       scheduler's run cycle register (``u_sched.run_cycle_q``) through the
+       due-time compares and the choice to the address of the profile
+       register file (``u_sched.u_profile``), at the slow corner.
+   * - ``jtg_sched_choice`` misses 384 MHz in layout
+     - Best figure -380.6 ps of setup slack at the slow corner (``make pnr
+       PNR_UNIT=jtg_sched_choice``), from ``run_cycle_i`` to ``choice_word_o``
+       through about 35 cells: the compares of each channel head's due cycle
+       against the run cycle and the choice among the heads, in one cycle.
+       Layout timing repair takes it from -516 ps to -381 ps. The fast corner
+       and hold are met, and the router leaves no fault.
+   * - ``jtg_sched_wheel`` does not route clean
+     - The first layout left 3,327 router DRC violations, 3,135 of them on
+       M4 beside the columns of its 40 register-file macros, and the
+       extraction of the final report refused the layout (``make pnr
+       PNR_UNIT=jtg_sched_wheel``). Global routing had found no overflow.
+       The second attempt widens the macro halo to 6 um and fills the core to
+       30 %.
+   * - ``jtg_sched_links`` is not laid out
+     - Its sizes come from the scheduler rather than from the configuration.
+       ``make pnr PNR_UNIT=jtg_sched_links`` gives them, but it was not run.
+   * - The netlist test is slow
+     - The simulator runs the netlist of the top (345,592 cells) under cocotb
+       at about 2.5 cycles a second, against about 75 without cocotb, so
+       ``make netlist-test`` runs one test (``BackToBack64``) with a two-hour
+       limit.
    * - Builder ``idle_o`` is not a flop output
      - It depends on ``tx_tready_i`` through one gate so that a resynchronization
        leaves phase ``STOP`` in the accept cycle of the last beat.

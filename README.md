@@ -74,6 +74,9 @@ Everything runs from the repository root. Python packages are in
 | `make coverage` | the tests on Verilator with line, branch and cover-point coverage |
 | `make mutants MUTANT_UNITS="..."` | the RTL mutants of [dv/mutants.tsv](dv/mutants.tsv), deliberate test bugs applied to copies of `rtl/` |
 | `make synth` | synthesis of the default configuration, ASAP7 slow corner, 384 MHz |
+| `make pnr PNR_UNIT=unit` | synthesis and layout of one unit at the smallest configuration, and its figures (see Layout) |
+| `make pnr-equiv PNR_UNIT=unit` | the routed netlist of that unit proved equal to its RTL (after `make pnr`) |
+| `make netlist-test` | the synthesis netlist of the whole top at the smallest configuration runs `BackToBack64` in the simulator from X |
 | `bash .ci/run` | the CI run: install, lint, test, elab, formal, coverage, mutants |
 
 The CI run gives Verilator the first parameter set of each test module and the
@@ -81,6 +84,51 @@ simulator every set. `make test` alone runs every set on both.
 
 Parameters are `NUM_PORTS` (2, 4, 8), `FLOWS_PER_PORT` (64 to 512) and `WINDOW`
 (32, 64, 128). The default is 8, 512 and 64.
+
+## Layout
+
+The layout is the stock OpenROAD flow scripts under the router, on the
+synthesis netlist, with ASAP7 and its register-file macros (`fakeregfile`),
+at 384 MHz, timed at the slow (WC) and fast (BC) corners. Its settings are
+`syn/config.mk` and its constraints `syn/jtg_top.sdc`, which gives every port
+a minimum and a maximum input or output delay.
+
+The block is far larger than the 40,000 cells that one layout takes. Even the
+smallest configuration (`NUM_PORTS` 2, `FLOWS_PER_PORT` 64, `WINDOW` 32)
+synthesizes to 345,592 cells, so the block is laid out unit by unit at that
+configuration, from the same config and SDC. A unit's ports get the same
+budget as the top's ports. The scheduler (74,109 cells) is laid out by its
+parts. `make pnr` fails unless every net is routed, the router leaves no DRC
+violation and no setup or hold slack is negative at either corner.
+`scripts/pnr_report.py` reads the figures from the flow's reports.
+
+| Unit | Cells | Area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted | Routed netlist equal to RTL |
+|---|---|---|---|---|---|---|---|---|---|
+| `jtg_builder` | 11,456 | 1,591 | 331.9 | 38.6 | 978.7 | 12.2 | 0 | 0 | proved |
+| `jtg_verifier` | 14,391 | 2,048 | 809.0 | 32.0 | 1,011.7 | 11.7 | 0 | 0 | proved |
+| `jtg_checker` | 26,621 | 5,125 | 737.2 | 26.1 | 1,545.5 | 29.1 | 0 | 0 | proved |
+| `jtg_slowpath` | 11,633 | 1,667 | 1,228.6 | 41.6 | 1,554.3 | 9.8 | 0 | 0 | proved |
+| `jtg_stats` | 51,261 | 15,080 | 379.1 | 44.8 | 981.4 | 19.8 | 0 | 0 | proved |
+| `jtg_control` | 22,605 | 2,886 | 1,393.7 | 44.7 | 1,594.7 | 31.8 | 0 | 0 | proved |
+| `jtg_credit` | 7,164 | 866 | 986.5 | 46.5 | 1,015.4 | 14.8 | 0 | 0 | proved |
+| `jtg_timebase` | 6,128 | 888 | 669.1 | 55.0 | 1,307.4 | 12.4 | 0 | 0 | proved |
+| `jtg_sched_form` | 11,485 | 2,901 | 263.2 | 28.3 | 665.2 | 19.3 | 0 | 0 | proved |
+| `jtg_sched_profile` | 2,704 | 1,730 | 1,042.6 | 70.4 | 1,434.0 | 17.9 | 0 | 0 | proved |
+| `jtg_sched_slip` | 1,572 | 648 | 501.2 | 73.4 | 1,429.5 | 16.8 | 0 | 0 | proved |
+| `jtg_sched_queue` | 2,109 | 733 | 949.1 | 29.2 | 998.7 | 16.2 | 0 | 0 | proved |
+| `jtg_sched_choice` | 30,890 | 3,557 | **-380.6** | 54.7 | 342.2 | 34.8 | 0 | 0 | proved |
+
+Cells exclude fill and tap cells. The cell counts are those after layout,
+with the clock tree and the repair buffers. Each row is measured by
+`make pnr PNR_UNIT=unit` and `make pnr-equiv PNR_UNIT=unit`. A path that runs
+through logic on both sides of a unit boundary is timed in full only by
+synthesis of the top (see the known issues).
+
+The synthesis netlist of the whole top at the smallest configuration is run
+by `make netlist-test` in the simulator, in four states from X, with the PDK's
+cell models, on the top-level test `BackToBack64`. Every top-level test
+checks in a four-state run that the control outputs (every valid, ready and
+`irq_o`) are known from reset on.
 
 ## Measured results
 
