@@ -15,14 +15,17 @@ KEEP_BITS = BEAT_BYTES
 INIT_CYCLES = 1024
 
 
+UNKNOWN_AS_ZERO = str.maketrans("xXzZuUwW-", "000000000")
+
+
 def value_of(handle) -> int:
     value = handle.value
     try:
-        return value.to_unsigned()
-    except AttributeError:
-        return int(value)
+        return value.to_unsigned() if hasattr(value, "to_unsigned") else int(value)
     except ValueError:
-        return 0
+        # Unknown bits read as 0 one by one, so that an idle port's unknown
+        # data leaves the other ports of the same vector readable.
+        return int(str(value).translate(UNKNOWN_AS_ZERO), 2)
 
 
 class CycleWatchdog(Exception):

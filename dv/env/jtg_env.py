@@ -101,11 +101,13 @@ class JtgTest(uvm_test):
 
     def check_phase(self):
         # a four-state run starts from X: every control output is known from reset on
-        for when, name in self.env.bench.unknown_outputs[:5]:
-            self.env.scoreboard.error(f"{name} unknown {when}")
+        unknown = [f"{name} unknown {when}" for when, name in self.env.bench.unknown_outputs]
+        for text in unknown[:5]:
+            self.logger.error(text)
         errors = self.env.scoreboard.errors
         for note in self.env.scoreboard.notes:
             self.logger.info(note)
+        assert not unknown, f"{len(unknown)} unknown control outputs, first: {unknown[0]}"
         assert not errors, f"{len(errors)} mismatches, first: {errors[0]}"
 
     async def scenario(self):
