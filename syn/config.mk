@@ -30,13 +30,6 @@ ifeq ($(DESIGN_NAME),jtg_control)
 export CORE_UTILIZATION = 25
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
-# The wheel's 40 macros stand in columns whose pins crowd M4 within the
-# 2 um halo, and the router left thousands of spacing faults there, so the
-# wheel gets a wider halo and a sparser core.
-ifeq ($(DESIGN_NAME),jtg_sched_wheel)
-export MACRO_PLACE_HALO = 6 6
-export CORE_UTILIZATION = 30
-endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
