@@ -40,22 +40,39 @@ Timing and area
        through about 35 cells: the compares of each channel head's due cycle
        against the run cycle and the choice among the heads, in one cycle.
        Layout timing repair takes it from -516 ps to -381 ps. The fast corner
-       and hold are met, and the router leaves no fault.
+       and hold are met, and the router leaves no fault. A second layout that
+       lets timing repair use low-threshold cells (``make pnr
+       PNR_UNIT=jtg_sched_choice PNR_FLOW_ARGS='ASAP7_USE_VT="RVT LVT"'``)
+       met both corners with 9.7 ps of setup slack, at 3,626 um2 against 3,557,
+       but it is not the configuration of record, and its netlist was not
+       checked for equivalence (the check reads the RVT libraries only).
    * - ``jtg_sched_wheel`` does not route clean
      - The first layout left 3,327 router DRC violations, 3,135 of them on
        M4 beside the columns of its 40 register-file macros, and the
        extraction of the final report refused the layout (``make pnr
        PNR_UNIT=jtg_sched_wheel``). Global routing had found no overflow.
-       The second attempt widens the macro halo to 6 um and fills the core to
-       30 %.
+       A second layout with a 6 um macro halo and the core filled to 30 %
+       was worse, with 5,485 violations after four rounds, so those settings
+       were taken back out of ``syn/config.mk``. The best figure is the first
+       one. The
+       faults gather in vertical bands beside the macros, where the wheel's
+       wide buses reach their pins.
    * - ``jtg_sched_links`` is not laid out
      - Its sizes come from the scheduler rather than from the configuration.
        ``make pnr PNR_UNIT=jtg_sched_links`` gives them, but it was not run.
-   * - The netlist test is slow
+   * - The netlist test has not passed
      - The simulator runs the netlist of the top (345,592 cells) under cocotb
-       at about 2.5 cycles a second, against about 75 without cocotb, so
-       ``make netlist-test`` runs one test (``BackToBack64``) with a two-hour
-       limit.
+       at about 7 ns of simulated time a second (under two cycles), against
+       about 75 cycles a second without cocotb, so ``make netlist-test`` runs
+       one test (``BackToBack64``) with a two-hour limit. Its one run took 57
+       minutes and failed on the bytes of every cell. The bench read a whole
+       ``tx_tdata_o`` or ``tx_tkeep_o`` vector as zero whenever the idle
+       port's lanes were unknown. No accept-cycle mismatch was among the
+       mismatches logged, and the check of the control outputs after reset
+       reported through the same capped list, so that run does not show
+       whether they were known. The bench now reads unknown bits as zero one
+       by one and reports unknown control outputs on their own, and the test
+       has not been run again since.
    * - Builder ``idle_o`` is not a flop output
      - It depends on ``tx_tready_i`` through one gate so that a resynchronization
        leaves phase ``STOP`` in the accept cycle of the last beat.

@@ -117,8 +117,10 @@ violation and no setup or hold slack is negative at either corner.
 | `jtg_sched_slip` | 1,572 | 648 | 501.2 | 73.4 | 1,429.5 | 16.8 | 0 | 0 | proved |
 | `jtg_sched_queue` | 2,109 | 733 | 949.1 | 29.2 | 998.7 | 16.2 | 0 | 0 | proved |
 | `jtg_sched_choice` | 30,890 | 3,557 | **-380.6** | 54.7 | 342.2 | 34.8 | 0 | 0 | proved |
+| `jtg_sched_wheel` | | | | | | | **3,327** | 0 | not run |
 
-Cells exclude fill and tap cells. The cell counts are those after layout,
+The wheel's layout does not close, so the flow gives no timing for it.
+`jtg_sched_links` was not laid out. Cells exclude fill and tap cells. The cell counts are those after layout,
 with the clock tree and the repair buffers. Each row is measured by
 `make pnr PNR_UNIT=unit` and `make pnr-equiv PNR_UNIT=unit`. A path that runs
 through logic on both sides of a unit boundary is timed in full only by
@@ -128,7 +130,8 @@ The synthesis netlist of the whole top at the smallest configuration is run
 by `make netlist-test` in the simulator, in four states from X, with the PDK's
 cell models, on the top-level test `BackToBack64`. Every top-level test
 checks in a four-state run that the control outputs (every valid, ready and
-`irq_o`) are known from reset on.
+`irq_o`) are known from reset on. This test has not passed yet (see the known
+issues).
 
 ## Measured results
 
