@@ -57,9 +57,6 @@ Timing and area
        one. The
        faults gather in vertical bands beside the macros, where the wheel's
        wide buses reach their pins.
-   * - ``jtg_sched_links`` is not laid out
-     - Its sizes come from the scheduler rather than from the configuration.
-       ``make pnr PNR_UNIT=jtg_sched_links`` gives them, but it was not run.
    * - The netlist test has not passed
      - The simulator runs the netlist of the top (345,592 cells) under cocotb
        at about 7 ns of simulated time a second (under two cycles), against

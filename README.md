@@ -116,11 +116,12 @@ violation and no setup or hold slack is negative at either corner.
 | `jtg_sched_profile` | 2,704 | 1,730 | 1,042.6 | 70.4 | 1,434.0 | 17.9 | 0 | 0 | proved |
 | `jtg_sched_slip` | 1,572 | 648 | 501.2 | 73.4 | 1,429.5 | 16.8 | 0 | 0 | proved |
 | `jtg_sched_queue` | 2,109 | 733 | 949.1 | 29.2 | 998.7 | 16.2 | 0 | 0 | proved |
+| `jtg_sched_links` | 10,459 | 1,193 | 585.4 | 116.8 | 820.9 | 39.5 | 0 | 0 | proved |
 | `jtg_sched_choice` | 30,890 | 3,557 | **-380.6** | 54.7 | 342.2 | 34.8 | 0 | 0 | proved |
 | `jtg_sched_wheel` | | | | | | | **3,327** | 0 | not run |
 
 The wheel's layout does not close, so the flow gives no timing for it.
-`jtg_sched_links` was not laid out. Cells exclude fill and tap cells. The cell counts are those after layout,
+Cells exclude fill and tap cells. The cell counts are those after layout,
 with the clock tree and the repair buffers. Each row is measured by
 `make pnr PNR_UNIT=unit` and `make pnr-equiv PNR_UNIT=unit`. A path that runs
 through logic on both sides of a unit boundary is timed in full only by
