@@ -25,9 +25,51 @@ Timing and area
        default configuration is dominated by them.
    * - ``make synth`` figures are not in the README
      - The default configuration was not synthesized on this revision.
-   * - ``make pnr`` is not wired
-     - The place-and-route command exists in the tool include but has never been
-       run.
+   * - The block is laid out unit by unit
+     - The smallest configuration synthesizes to 345,592 cells, far past the
+       40,000 cells of one layout, so each unit is laid out alone with the
+       top's port budget at its ports. A path through logic on both sides of
+       a unit boundary is timed in full only by synthesis of the top, where
+       the worst slack at the smallest configuration is -836 ps: from the
+       scheduler's run cycle register (``u_sched.run_cycle_q``) through the
+       due-time compares and the choice to the address of the profile
+       register file (``u_sched.u_profile``), at the slow corner.
+   * - ``jtg_sched_choice`` misses 384 MHz in layout
+     - Best figure -380.6 ps of setup slack at the slow corner (``make pnr
+       PNR_UNIT=jtg_sched_choice``), from ``run_cycle_i`` to ``choice_word_o``
+       through about 35 cells: the compares of each channel head's due cycle
+       against the run cycle and the choice among the heads, in one cycle.
+       Layout timing repair takes it from -516 ps to -381 ps. The fast corner
+       and hold are met, and the router leaves no fault. A second layout that
+       lets timing repair use low-threshold cells (``make pnr
+       PNR_UNIT=jtg_sched_choice PNR_FLOW_ARGS='ASAP7_USE_VT="RVT LVT"'``)
+       met both corners with 9.7 ps of setup slack, at 3,626 um2 against 3,557,
+       but it is not the configuration of record, and its netlist was not
+       checked for equivalence (the check reads the RVT libraries only).
+   * - ``jtg_sched_wheel`` does not route clean
+     - The first layout left 3,327 router DRC violations, 3,135 of them on
+       M4 beside the columns of its 40 register-file macros, and the
+       extraction of the final report refused the layout (``make pnr
+       PNR_UNIT=jtg_sched_wheel``). Global routing had found no overflow.
+       A second layout with a 6 um macro halo and the core filled to 30 %
+       was worse, with 5,485 violations after four rounds, so those settings
+       were taken back out of ``syn/config.mk``. The best figure is the first
+       one. The
+       faults gather in vertical bands beside the macros, where the wheel's
+       wide buses reach their pins.
+   * - The netlist test has not passed
+     - The simulator runs the netlist of the top (345,592 cells) under cocotb
+       at about 7 ns of simulated time a second (under two cycles), against
+       about 75 cycles a second without cocotb, so ``make netlist-test`` runs
+       one test (``BackToBack64``) with a two-hour limit. Its one run took 57
+       minutes and failed on the bytes of every cell. The bench read a whole
+       ``tx_tdata_o`` or ``tx_tkeep_o`` vector as zero whenever the idle
+       port's lanes were unknown. No accept-cycle mismatch was among the
+       mismatches logged, and the check of the control outputs after reset
+       reported through the same capped list, so that run does not show
+       whether they were known. The bench now reads unknown bits as zero one
+       by one and reports unknown control outputs on their own, and the test
+       has not been run again since.
    * - Builder ``idle_o`` is not a flop output
      - It depends on ``tx_tready_i`` through one gate so that a resynchronization
        leaves phase ``STOP`` in the accept cycle of the last beat.

@@ -15,14 +15,17 @@ KEEP_BITS = BEAT_BYTES
 INIT_CYCLES = 1024
 
 
+UNKNOWN_AS_ZERO = str.maketrans("xXzZuUwW-", "000000000")
+
+
 def value_of(handle) -> int:
     value = handle.value
     try:
-        return value.to_unsigned()
-    except AttributeError:
-        return int(value)
+        return value.to_unsigned() if hasattr(value, "to_unsigned") else int(value)
     except ValueError:
-        return 0
+        # Unknown bits read as 0 one by one, so that an idle port's unknown
+        # data leaves the other ports of the same vector readable.
+        return int(str(value).translate(UNKNOWN_AS_ZERO), 2)
 
 
 class CycleWatchdog(Exception):
@@ -195,6 +198,7 @@ class Bench:
         self.read_accept_cycles = deque()
         self.write_accept_cycles = deque()
         self.reset_low_outputs = []
+        self.unknown_outputs = []
         self.cycle_limit = None
         self.watchdog_tripped = None
         self.waiters = []
@@ -255,7 +259,10 @@ class Bench:
         dut = self.dut
         for name in ("tx_tvalid_o", "rx_tready_o", "credit_tready_o", "irq_o", "s_axil_awready_o",
                      "s_axil_wready_o", "s_axil_bvalid_o", "s_axil_arready_o", "s_axil_rvalid_o"):
-            if value_of(getattr(dut, name)):
+            handle = getattr(dut, name)
+            if not handle.value.is_resolvable:
+                self.unknown_outputs.append((when, name))
+            elif value_of(handle):
                 self.reset_low_outputs.append((when, name))
 
     async def _loop(self):
