@@ -42,6 +42,10 @@ SIM ?=
 TESTS ?=
 PYTEST_ARGS ?=
 MUTANT_UNITS ?=
+# JUnit file of a Verilator run of the mutants' tests, taken as their baseline
+MUTANT_BASELINE ?=
+# LONG=skip leaves out the parameter sets that a module lists in LONG_SETS
+LONG ?=
 
 include $(ROOT)/tools/tools.mk
 
@@ -52,6 +56,7 @@ export JTG_SEED := $(SEED)
 export RTL_DIR
 export JTG_SIMS := $(SIM)
 export JTG_TESTS := $(TESTS)
+export JTG_LONG := $(LONG)
 
 # with SIM or TESTS only the cocotb cases run, else all of dv/ (model tests too)
 PYTEST_PATHS = $(if $(SIM)$(TESTS),$(ROOT)/dv/runner.py,$(ROOT)/dv)
@@ -61,12 +66,13 @@ PYTEST_OPTS = -o cache_dir=$(BUILD)/pytest_cache -rfE -v --show-capture=no \
   -n $(TEST_JOBS) --dist loadgroup
 PYTEST = $(PYTHON) -m pytest $(PYTEST_PATHS) $(PYTEST_OPTS)
 
-.PHONY: help lint elab test coverage synth equiv formal mutants tools clean
+.PHONY: help lint elab test test-long coverage synth equiv formal mutants tools clean
 
 help:
 	@echo "make lint      Verilator -Wall and slang on $(TOP), each configuration"
 	@echo "make elab      synthesis lint (no latches, loops, undriven or multiply driven nets)"
-	@echo "make test      cocotb tests on both simulators (SIM=verilator, TESTS=test_x, SEED=n)"
+	@echo "make test      cocotb tests on both simulators (SIM=verilator, TESTS=test_x, SEED=n, LONG=skip)"
+	@echo "make test-long the long parameter sets (LONG_SETS of a test module), left out of CI"
 	@echo "make coverage  cocotb tests on Verilator with line and user coverage"
 	@echo "make synth     synthesis of the default $(TOP), ASAP7 slow corner, 384 MHz"
 	@echo "make equiv     the synthesis netlist proved equal to the RTL"
@@ -122,6 +128,11 @@ test:
 	@mkdir -p $(BUILD)/test
 	$(PYTEST) --junitxml=$(BUILD)/test/junit.xml $(PYTEST_ARGS)
 
+test-long:
+	@mkdir -p $(BUILD)/test
+	JTG_LONG=only $(PYTHON) -m pytest $(ROOT)/dv/runner.py $(PYTEST_OPTS) \
+	  --junitxml=$(BUILD)/test/junit-long.xml $(PYTEST_ARGS)
+
 # Line, branch and cover-property coverage of the cocotb suite on Verilator,
 # first parameter set of each module. The design is built from a copy of
 # rtl/ whose file list also holds the cover binds of dv/tb/.
@@ -168,7 +179,8 @@ formal:
 	@$(PYTHON) $(ROOT)/formal/run.py $(BUILD)/formal
 
 mutants:
-	$(PYTHON) $(ROOT)/scripts/run_mutants.py $(MUTANT_UNITS)
+	$(PYTHON) $(ROOT)/scripts/run_mutants.py $(if $(MUTANT_BASELINE),--baseline $(MUTANT_BASELINE)) \
+	  $(MUTANT_UNITS)
 
 tools:
 	@$(TOOL_VERSION_CMDS)

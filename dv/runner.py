@@ -12,6 +12,7 @@ literals (they are read without importing the module):
     INCLUDES = ["rtl"]
     DEFINES = {"JTG_ASAP7_MACROS": 1}
     FOUR_STATE = True    # the team simulator runs four-state, from X
+    LONG_SETS = [1]      # parameter sets (by index, never the first) of make test-long
 
 The design is the file list rtl/jtg_top.f, with SOURCES after it; if SOURCES
 names a file under rtl/, SOURCES is the whole list instead, in its order.
@@ -43,6 +44,7 @@ Environment (make sets it; defaults in brackets):
   JTG_COVERAGE   1: Verilator only, with line and user coverage
   JTG_FIRST_SET  1: only the first parameter set of each module
   JTG_FIRST_SET_SIMS  simulators that run only the first parameter set []
+  JTG_LONG       skip: leave out the LONG_SETS, only: run nothing else []
   JTG_SIM_TEAM   wrapper of the team simulator [tools/sim_team.sh]
   JTG_CONFIGS, JTG_PARAM_NAMES  configurations [asked of make]
   WAVES          1: record waves
@@ -70,7 +72,7 @@ ROOT = DV.parent
 TOP = os.environ.get("JTG_TOP", "jtg_top")
 DEFAULT_TIMEOUT_S = 300
 MODULE_SETTINGS = ("PARAMETER_SETS", "TIMEOUT_S", "TOPLEVEL", "SOURCES", "INCLUDES", "DEFINES",
-                   "FOUR_STATE")
+                   "FOUR_STATE", "LONG_SETS")
 
 
 def repo_path(value, base=ROOT):
@@ -107,6 +109,7 @@ FIRST_SET_SIMS = os.environ.get("JTG_FIRST_SET_SIMS", "").replace(",", " ").spli
 # one pytest run, shared by its xdist workers
 SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or f"pid{os.getpid()}-{time.time()}"
 WAVES = os.environ.get("WAVES") == "1"
+LONG = os.environ.get("JTG_LONG", "")
 
 
 class FlowError(Exception):
@@ -205,7 +208,18 @@ def parameter_sets(path, top, given):
     return out
 
 
+def long_sets(path, settings, count):
+    given = settings.get("LONG_SETS", [])
+    # the first set always stays, so every module keeps a case in the short runs
+    if (not isinstance(given, (list, tuple))
+            or any(not isinstance(i, int) or not 0 < i < count for i in given)):
+        raise FlowError(f"{path}: LONG_SETS lists indices of PARAMETER_SETS other than 0")
+    return set(given)
+
+
 def discover():
+    if LONG not in ("", "skip", "only"):
+        raise FlowError(f"JTG_LONG is skip, only or empty, not {LONG!r}")
     if not TESTS_DIR.is_dir():
         raise FlowError(f"no test folder {TESTS_DIR}")
     paths = sorted(TESTS_DIR.rglob("test_*.py"))
@@ -243,9 +257,12 @@ def discover():
             raise FlowError(f"{path}: DEFINES must be a dict")
         timeout_s = float(settings.get("TIMEOUT_S", DEFAULT_TIMEOUT_S))
         sets = parameter_sets(path, top, settings.get("PARAMETER_SETS"))
+        long = long_sets(path, settings, len(sets))
         if FIRST_SET:
             sets = sets[:1]
         for number, (params, set_name) in enumerate(sets):
+            if (LONG == "skip" and number in long) or (LONG == "only" and number not in long):
+                continue
             for sim in sims:
                 if number and sim in FIRST_SET_SIMS:
                     continue
@@ -253,7 +270,7 @@ def discover():
                                   set_name, sources, includes, tuple(sorted(defines.items())),
                                   timeout_s, bool(settings.get("FOUR_STATE", False))))
     if not cases:
-        raise FlowError(f"no cocotb test module (test_*.py) in {TESTS_DIR}")
+        raise FlowError(f"no case to run in {TESTS_DIR}" + (" (JTG_LONG=only)" if LONG else ""))
     return cases
 
 

@@ -48,6 +48,8 @@ PARAMETER_SETS = [
     dict(PORT=1, NUM_PORTS=2, FLOWS_PER_PORT=512),
 ]
 TIMEOUT_S = 3600
+# the 512-flow set runs in make test-long only
+LONG_SETS = [1]
 
 
 @cocotb.test()

@@ -69,15 +69,21 @@ Everything runs from the repository root. Python packages are in
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each shipped configuration |
 | `make elab` | synthesis lint that refuses latches, loops, undriven and multiply driven nets |
-| `make test` | every cocotb test on Verilator and on the simulator, with a random start state (`SIM=`, `TESTS=`, `SEED=`) |
+| `make test` | every cocotb test on Verilator and on the simulator, with a random start state (`SIM=`, `TESTS=`, `SEED=`, `LONG=skip`) |
+| `make test-long` | the long parameter sets, which CI leaves out, on both simulators |
 | `make formal` | SymbiYosys proofs of [formal/](formal/README.rst) |
-| `make coverage` | the tests on Verilator with line, branch and cover-point coverage |
-| `make mutants MUTANT_UNITS="..."` | the RTL mutants of [dv/mutants.tsv](dv/mutants.tsv), deliberate test bugs applied to copies of `rtl/` |
+| `make coverage` | the first parameter set of each test module on Verilator with line, branch and cover-point coverage |
+| `make mutants MUTANT_UNITS="..."` | the RTL mutants of [dv/mutants.tsv](dv/mutants.tsv), deliberate test bugs applied to copies of `rtl/`, with the equivalence proofs of `formal/mutants/` |
 | `make synth` | synthesis of the default configuration, ASAP7 slow corner, 384 MHz |
 | `bash .ci/run` | the CI run: install, lint, test, elab, formal, coverage, mutants |
 
-The CI run gives Verilator the first parameter set of each test module and the
-simulator every set. `make test` alone runs every set on both.
+`make test` alone runs every parameter set on both simulators. The CI run
+gives the simulator every set except the long ones, and runs the first set of
+each test module on Verilator once, in `make coverage`, whose builds carry the
+same assertions as those of `make test`. The mutants take that run as their
+baseline. A test module lists its long sets in `LONG_SETS` (never its first
+set, so every module keeps a case in CI), and `make test-long` runs them. The
+long sets are the 512-flow sets of `test_sched` and `test_sched_long`.
 
 Parameters are `NUM_PORTS` (2, 4, 8), `FLOWS_PER_PORT` (64 to 512) and `WINDOW`
 (32, 64, 128). The default is 8, 512 and 64.
