@@ -135,7 +135,7 @@ test-long:
 
 # Line, branch and cover-property coverage of the cocotb suite on Verilator,
 # first parameter set of each module. The design is built from a copy of
-# rtl/ whose file list also holds the cover binds of dv/tb/.
+# rtl/ whose file list also holds the cover and rule binds of dv/tb/.
 COV_DIR := $(BUILD)/coverage
 COV_SIM := $(BUILD)/sim/verilator-coverage
 COV_FIRST_SET ?= 1
@@ -143,7 +143,7 @@ coverage:
 	@rm -rf $(COV_DIR); mkdir -p $(COV_DIR)/src/dv $(COV_SIM)
 	@find $(COV_SIM) -name coverage.dat -delete
 	@cp -r $(ROOT)/rtl $(COV_DIR)/src/; cp -r $(ROOT)/dv/tb $(COV_DIR)/src/dv/
-	@echo dv/tb/jtg_cover_binds.sv >> $(COV_DIR)/src/rtl/$(TOP).f
+	@cd $(ROOT); ls dv/tb/*.sv >> $(COV_DIR)/src/rtl/$(TOP).f
 	@rc=0; JTG_COVERAGE=1 JTG_SIMS=verilator JTG_FIRST_SET=$(COV_FIRST_SET) \
 	  JTG_BUILD_DIR=$(BUILD)/sim RTL_DIR=$(COV_DIR)/src/rtl \
 	  $(PYTHON) -m pytest $(ROOT)/dv/runner.py $(PYTEST_OPTS) --dist load \

@@ -68,11 +68,14 @@ Verification
      - The scheduler's full-load and coarse-lap cases (``test_sched_long``) and
        the coverage and mutant runs are long. CI gives Verilator the first
        parameter set of each test module and the simulator every set.
-   * - Three surviving mutants lack an equivalence proof
-     - ``sched.05``, ``stats.02`` and ``verifier.01`` survive their tests. Each is
-       believed equivalent for the reason in ``dv/mutant_open.tsv`` but has no
-       eqy or mcy proof yet, so ``make mutants`` reports them as open. Two other
-       equivalent mutants are waived in ``dv/mutant_waivers.tsv``.
+   * - ``sched.05`` survives without a proof, so ``make mutants`` fails
+     - It survives ``test_sched`` and is believed equivalent for the reason in
+       ``dv/mutant_open.tsv``, but has neither a killing test nor an
+       equivalence proof. The profile stage of the flow scheduler is being
+       restructured for timing, and the proof is left until then.
+       ``stats.02`` and ``verifier.01`` are proved equivalent (Formal proofs,
+       section Mutant equivalence), and two equivalent mutants are waived in
+       ``dv/mutant_waivers.tsv``.
    * - The mutant table holds 29 rows
      - ``primitives.02`` left the table because it does not build in the
        register-file macro configuration.

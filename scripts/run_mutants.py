@@ -1,28 +1,34 @@
 #!/usr/bin/env python3
 """Runs the mutants of dv/mutants.tsv for the units named.
 
-    scripts/run_mutants.py [--jobs N] UNIT ..
+    scripts/run_mutants.py [--jobs N] [--baseline JUNIT] UNIT ..
 
 Each mutant is applied to a copy of rtl/ in build/mutants/<id>/rtl (never in
 place) and its test module (column "test", several parted by commas) runs on
 Verilator, on the module's first parameter set, through dv/runner.py with
 RTL_DIR pointing at the copy. Before the mutants, each test runs once on the
-unchanged RTL and must pass.
+unchanged RTL and must pass, unless the JUnit file of a run that had the
+same cases (the coverage run) is given and shows them passed.
 
 A mutant is killed when a test fails: a failed cocotb test, the testbench's
 own watchdog, or an assertion of the design. A build error, a wall-clock
 time-out, a missing results file, a line that is no longer in the RTL or an
 empty test column is not a kill. A mutant whose tests ran and passed, and
 that is listed in dv/mutant_waivers.tsv (id and reason, at most two rows), is
-reported as waived. One listed in dv/mutant_open.tsv still needs a test or an
-equivalence proof and stands in the known issues. Neither list excuses a
-mutant that could not be run. The last line is "N killed, N survived, N waived, N open";
-the exit code is 1 if any other mutant survived or anything could not run.
+reported as waived. A survivor with an equivalence proof,
+formal/mutants/<id>.eqy (eqy) or <id>.sby (SymbiYosys), is proved when the
+proof passes with @GOLD@ and @GATE@ replaced by the unchanged repository
+and the mutant copy. One listed
+in dv/mutant_open.tsv still needs a test or a proof and is printed with its
+reason, but it counts as a survivor. None of this excuses a mutant that
+could not be run. The last line is "N killed, N survived, N waived, N proved";
+the exit code is 1 if any mutant survived or anything could not run.
 """
 
 import argparse
 import json
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -35,11 +41,13 @@ ROOT = RTL_DIR.parent
 TABLE = (REPO / os.environ.get("JTG_MUTANTS_TSV", "dv/mutants.tsv")).resolve()
 WAIVERS = REPO / "dv" / "mutant_waivers.tsv"
 OPEN = REPO / "dv" / "mutant_open.tsv"
+PROOFS = REPO / "formal" / "mutants"
 MAX_WAIVERS = 2
 WORK = REPO / "build" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 KILLS = ("failed", "sim_error")
 RUN_LIMIT_S = 3600  # a whole pytest call: builds and all runs of one mutant
+PROOF_LIMIT_S = 1800
 
 
 def read_table():
@@ -120,6 +128,45 @@ def apply(row, folder):
     return None
 
 
+def passed_cases(junit):
+    """Test modules whose Verilator cases in a JUnit file all passed."""
+    import xml.etree.ElementTree as ET
+    outcomes = {}
+    for case in ET.parse(junit).getroot().iter("testcase"):
+        found = re.search(r"\[(?:\w+/)*(test_\w+)-verilator-", case.get("name", ""))
+        if found:
+            good = case.find("failure") is None and case.find("error") is None \
+                and case.find("skipped") is None
+            outcomes[found.group(1)] = outcomes.get(found.group(1), True) and good
+    return {test for test, good in outcomes.items() if good}
+
+
+def prove(row, folder):
+    """Runs the row's equivalence proof; returns (proved, detail) or None without one."""
+    scripts = [PROOFS / f"{row['id']}.{kind}" for kind in ("eqy", "sby")]
+    script = next((path for path in scripts if path.is_file()), None)
+    if script is None:
+        return None
+    work = folder / "proof"
+    work.mkdir(parents=True, exist_ok=True)
+    text = script.read_text().replace("@GOLD@", str(ROOT)).replace("@GATE@", str(folder))
+    (work / f"proof{script.suffix}").write_text(text)
+    tool = "eqy" if script.suffix == ".eqy" else "sby"
+    with open(work / "proof.log", "w") as log:
+        try:
+            result = subprocess.run([tool, "-f", f"proof{script.suffix}"], cwd=work,
+                                    stdout=log, stderr=subprocess.STDOUT, timeout=PROOF_LIMIT_S,
+                                    env=dict(os.environ, TMPDIR="/tmp"))
+        except subprocess.TimeoutExpired:
+            return False, f"{tool} timed out after {PROOF_LIMIT_S} s"
+    # both tools end with this line, and only a pass counts
+    done = re.findall(r"DONE \((\w+), rc=\d+\)", (work / "proof.log").read_text())
+    name = script.relative_to(REPO)
+    if result.returncode == 0 and done[-1:] == ["PASS"]:
+        return True, f"proved equivalent by {name}"
+    return False, f"{name} not proved ({done[-1] if done else 'no result'}, log {work / 'proof.log'})"
+
+
 def run_mutant(row):
     """Returns killed, survived (its tests ran and passed) or error, and a detail."""
     folder = WORK / row["id"]
@@ -133,8 +180,13 @@ def run_mutant(row):
     outcomes = run_tests(tests, folder / "rtl", folder)
     if any(outcome in KILLS for outcome in outcomes):
         return "killed", f"killed by {' '.join(tests)}"
-    status = "survived" if all(outcome == "passed" for outcome in outcomes) else "error"
-    return status, f"{' '.join(tests)}: {', '.join(sorted(set(outcomes)))} (log {folder / 'pytest.log'})"
+    detail = f"{' '.join(tests)}: {', '.join(sorted(set(outcomes)))} (log {folder / 'pytest.log'})"
+    if not all(outcome == "passed" for outcome in outcomes):
+        return "error", detail
+    proof = prove(row, folder)
+    if proof is None:
+        return "survived", detail
+    return ("proved" if proof[0] else "survived"), f"{detail}; {proof[1]}"
 
 
 def main():
@@ -142,11 +194,13 @@ def main():
     # simulations run on one core each, so one mutant a core keeps them busy
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
                         help="mutants run at once (one a core)")
+    parser.add_argument("--baseline", type=Path,
+                        help="JUnit file of a Verilator run of the same tests")
     parser.add_argument("units", nargs="*")
     args = parser.parse_args()
     if not args.units:
         print("run_mutants: no unit named")
-        print("0 killed, 0 survived, 0 waived, 0 open")
+        print("0 killed, 0 survived, 0 waived, 0 proved")
         return 0
     rows = read_table()
     waivers = read_waivers()
@@ -169,6 +223,12 @@ def main():
 
     good_tests = set()
     tests = sorted({test for row in chosen for test in tests_of(row)})
+    if args.baseline:
+        if not args.baseline.is_file():
+            print(f"run_mutants: no baseline results {args.baseline}")
+            return 1
+        good_tests = passed_cases(args.baseline) & set(tests)
+        tests = [test for test in tests if test not in good_tests]
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for test, folder, outcomes in pool.map(baseline, tests):
             if outcomes and all(outcome == "passed" for outcome in outcomes):
@@ -184,24 +244,27 @@ def main():
             return row, "error", f"{' '.join(sorted(tests - good_tests))} fails without a mutant"
         return (row, *run_mutant(row))
 
-    killed = survived = waived = known = 0
+    killed = survived = waived = proved = 0
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for row, status, detail in pool.map(one, chosen):
             if status == "killed":
                 verdict = "killed"
                 killed += 1
+            elif status == "proved":
+                verdict = "proved equivalent"
+                proved += 1
             elif status == "survived" and row["id"] in waivers:
                 verdict = f"waived ({waivers[row['id']]})"
                 waived += 1
             elif status == "survived" and row["id"] in still_open:
-                verdict = f"survived, open ({still_open[row['id']]})"
-                known += 1
+                verdict = f"SURVIVED, open ({still_open[row['id']]})"
+                survived += 1
             else:
                 verdict = "SURVIVED"
                 survived += 1
             print(f"mutant {row['id']} {row['file']}:{row['line']} [{row['kind']}] "
                   f"{row['old']!r} -> {row['new']!r}: {verdict}: {detail}", flush=True)
-    print(f"{killed} killed, {survived} survived, {waived} waived, {known} open")
+    print(f"{killed} killed, {survived} survived, {waived} waived, {proved} proved")
     return 1 if failed or survived else 0
 
 
