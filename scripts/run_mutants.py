@@ -88,8 +88,10 @@ def run_tests(tests, rtl, folder):
     sim_dir = folder / "sim"
     if sim_dir.exists():
         shutil.rmtree(sim_dir)
+    # one compiler cache for every copy, since most of each model is unchanged
     env = dict(os.environ, RTL_DIR=str(rtl), JTG_SIMS="verilator", JTG_TESTS=" ".join(tests),
-               JTG_BUILD_DIR=str(sim_dir), JTG_FIRST_SET="1")
+               JTG_BUILD_DIR=str(sim_dir), JTG_FIRST_SET="1",
+               CCACHE_DIR=os.environ.get("CCACHE_DIR", str(WORK / "ccache")))
     env.pop("JTG_COVERAGE", None)
     cmd = [sys.executable, "-m", "pytest", str(REPO / "dv" / "runner.py"), "-q", "--show-capture=no",
            "-p", "no:cacheprovider"]
