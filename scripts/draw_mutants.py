@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Draws mutants of RTL units into dv/mutants.tsv.
 
-    scripts/draw_mutants.py [--count N] UNIT=FILE[,FILE..] ..
+    scripts/draw_mutants.py [--count N] [--refill] UNIT=FILE[,FILE..] ..
 
 For each unit not in the table yet, the lines of its files that hold logic
 (not blank, comment, preprocessor, declaration-only or assertion lines) are
@@ -10,11 +10,16 @@ name, so the same RTL always gives the same draw. Each drawn line gets one
 fault from OPERATORS, chosen from those that fit the line by a hash of the
 unit, file and line. Half of a unit's faults, rounded up, are in control
 logic (a condition, case or select) and the rest in data. A fault is kept only if Verilator still accepts the
-module (a mutant that does not build could never be killed); the draw goes
-on until COUNT faults are kept or the lines run out.
+module, alone and in the register-file macro build of the whole design (a
+mutant that does not build could never be killed); the draw goes on until
+COUNT faults are kept or the lines run out.
 
 Rows are only added, for units not drawn yet; existing rows are never
-changed. Columns: id, unit, file, line, kind (control or data), old line,
+changed. With --refill a unit that has fewer than COUNT rows (one was taken
+out) gets new ones: the same draw is walked again, lines already in the
+table are passed over, the control and data quota counts the rows that stay,
+and numbering goes on after the unit's highest number, or from FIRST_ID so
+that the number of a row taken out is not given again. Columns: id, unit, file, line, kind (control or data), old line,
 new line, test (the test module that kills it, filled in by hand).
 """
 
@@ -211,8 +216,14 @@ def module_name(text):
     return found.group(1) if found else None
 
 
+def make_variable(name):
+    out = subprocess.run(["make", "-s", "--no-print-directory", "-C", str(REPO), f"print-{name}"],
+                         capture_output=True, text=True, check=True)
+    return out.stdout.split()
+
+
 def builds(rel, mutated_text, work):
-    """Whether Verilator still takes the module of the file with the fault."""
+    """Whether Verilator still takes the module of the file with the fault, and the macro build."""
     name = module_name(mutated_text)
     if name is None:
         return False
@@ -221,13 +232,20 @@ def builds(rel, mutated_text, work):
         shutil.rmtree(copy)
     shutil.copytree(RTL_DIR, copy / "rtl")
     (copy / rel).write_text(mutated_text)
-    cmd = ["verilator", "--lint-only", "--top-module", name, "rtl/lint.vlt", "-f", "rtl/jtg_top.f"]
+    base = ["verilator", "--lint-only", "rtl/lint.vlt", "-f", "rtl/jtg_top.f"]
+    cmd = base + ["--top-module", name]
     if f"{rel}\n" not in (copy / "rtl" / "jtg_top.f").read_text() + "\n":
         cmd.append(rel)
+    if subprocess.run(cmd, cwd=copy, capture_output=True).returncode != 0:
+        return False
+    values = make_variable("MACRO_CONFIG")[0].split("_")
+    params = [f"-G{key}={value}" for key, value in zip(make_variable("PARAM_NAMES"), values)]
+    macros = sorted(str(path) for path in (REPO / "syn" / "asap7_macros").glob("*.sv"))
+    cmd = base + ["--top-module", make_variable("TOP")[0], "-DJTG_ASAP7_MACROS"] + params + macros
     return subprocess.run(cmd, cwd=copy, capture_output=True).returncode == 0
 
 
-def draw(unit, files, count, next_id, work):
+def draw(unit, files, count, next_id, work, kept=()):
     candidates = {}
     texts = {}
     for rel in files:
@@ -240,10 +258,15 @@ def draw(unit, files, count, next_id, work):
                 candidates[f"{rel}:{number}"] = (rel, number, line, code)
     # half of each unit's faults, rounded up, go to control logic
     quota = {"control": (count + 1) // 2, "data": count // 2}
+    for row in kept:
+        quota[row[4]] -= 1
+    taken = {f"{row[2]}:{row[3]}" for row in kept}
     rows = []
     for key in shuffled(list(candidates), unit, work):
-        if len(rows) == count:
+        if len(rows) + len(kept) >= count:
             break
+        if key in taken:
+            continue
         rel, number, line, code = candidates[key]
         options = faults(code)
         pick = int(hashlib.sha256(f"{unit}:{key}".encode()).hexdigest()[:8], 16) % len(options)
@@ -266,6 +289,9 @@ def draw(unit, files, count, next_id, work):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--count", type=int, default=10, help="mutants a unit (10)")
+    parser.add_argument("--refill", action="store_true",
+                        help="add rows to drawn units that hold fewer than COUNT")
+    parser.add_argument("--first-id", type=int, help="number of the first added row")
     parser.add_argument("units", nargs="+", metavar="UNIT=FILE[,FILE..]")
     args = parser.parse_args()
     if not TABLE.exists():
@@ -280,10 +306,14 @@ def main():
             unit, _, files = spec.partition("=")
             if not files or not re.fullmatch(r"[A-Za-z_]\w*", unit):
                 sys.exit(f"draw_mutants: write UNIT=FILE[,FILE..], not {spec!r}")
-            if unit in drawn:
+            kept = [row for row in existing if row[1] == unit]
+            first = 1
+            if unit in drawn and not args.refill:
                 print(f"draw_mutants: {unit} is drawn already; its rows stay as they are")
                 continue
-            rows = draw(unit, files.split(","), args.count, 1, work)
+            if kept:
+                first = args.first_id or max(int(row[0].rsplit(".", 1)[1]) for row in kept) + 1
+            rows = draw(unit, files.split(","), args.count, first, work, kept)
             with open(TABLE, "a") as table:
                 for row in rows:
                     table.write("\t".join(row) + "\n")
