@@ -76,9 +76,6 @@ Verification
        ``stats.02`` and ``verifier.01`` are proved equivalent (Formal proofs,
        section Mutant equivalence), and two equivalent mutants are waived in
        ``dv/mutant_waivers.tsv``.
-   * - The mutant table holds 29 rows
-     - ``primitives.02`` left the table because it does not build in the
-       register-file macro configuration.
    * - ``make coverage`` has not completed on this revision
      - A run of 19 of its 22 cases gave 99.6% of lines and 98.7% of branches
        with the exclusions of ``dv/coverage_exclusions.txt``. The cover points
@@ -94,7 +91,9 @@ Verification
        port are not tested. ``test_control`` checks the first cycle of the
        receivers and the sideband after the initialization sweep.
    * - The slow-path proof is bounded to 12 cycles
-     - A full proof did not converge. Waiting-time bounds are checked only in
+     - The bound does not reach a full stage, an overrun or the wrap of the
+       order cycle. k-induction and abc pdr gave no full proof (Formal
+       proofs, section Limits). Waiting-time bounds are checked only in
        simulation.
    * - Assertions are off at time zero
      - A simulator started from a random state can see a clock edge before the
