@@ -64,10 +64,15 @@ Verification
 
    * - Issue
      - Reason
-   * - CI takes far longer than ten minutes
-     - The scheduler's full-load and coarse-lap cases (``test_sched_long``) and
-       the coverage and mutant runs are long. CI gives Verilator the first
-       parameter set of each test module and the simulator every set.
+   * - CI time against the half-hour aim is not measured
+     - The last full CI run took 3,511 s on eight idle cores. CI now runs
+       Verilator once, in ``make coverage``, takes that run as the mutant
+       baseline, shares one compiler cache between the mutant builds and
+       leaves the 512-flow scheduler sets to ``make test-long``. It has not
+       been run whole since. Verilator builds dominate the steps that were
+       timed: the coverage build of one top-level configuration took
+       41 minutes on two cores of a loaded machine, while each top-level
+       simulation took 16 s to 118 s.
    * - ``sched.05`` survives without a proof, so ``make mutants`` fails
      - It survives ``test_sched`` and is believed equivalent for the reason in
        ``dv/mutant_open.tsv``, but has neither a killing test nor an
@@ -77,9 +82,17 @@ Verification
        section Mutant equivalence), and two equivalent mutants are waived in
        ``dv/mutant_waivers.tsv``.
    * - ``make coverage`` has not completed on this revision
-     - A run of 19 of its 22 cases gave 99.6% of lines and 98.7% of branches
-       with the exclusions of ``dv/coverage_exclusions.txt``. The cover points
-       of ``dv/tb/jtg_cover_binds.sv`` have no hit counts yet.
+     - The coverage report over the first 14 of its 25 cases (every top-level
+       case on the two-port, 256-flow build, ``test_builder_verifier`` and
+       ``test_checker``) gave 97.4% of lines and 98.4% of branches with the
+       exclusions of ``dv/coverage_exclusions.txt``, and 19 of the 23 cover
+       points hit. Late merge and misdelivery queue overrun
+       (``test_top_rx_misdelivery``) and a return discarded in the load cycle
+       (``test_credit``) had not run.
+   * - No test sets and clears an ERR bit in one cycle
+     - The cover point ``cov_set_and_clear`` has no test in the test plan and
+       was not hit. No test writes the clear of an ERR bit in the cycle in
+       which its event sets it.
    * - Full-default runs use one window size
      - The eight-port, 512-flow tests run with ``WINDOW`` 64 only. Windows 32 and
        128 are tested with two and four ports.
