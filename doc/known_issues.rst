@@ -82,17 +82,13 @@ Verification
        section Mutant equivalence), and two equivalent mutants are waived in
        ``dv/mutant_waivers.tsv``.
    * - ``make coverage`` has not completed on this revision
-     - The coverage report over the first 14 of its 25 cases (every top-level
-       case on the two-port, 256-flow build, ``test_builder_verifier`` and
-       ``test_checker``) gave 97.4% of lines and 98.4% of branches with the
-       exclusions of ``dv/coverage_exclusions.txt``, and 19 of the 23 cover
-       points hit. Late merge and misdelivery queue overrun
-       (``test_top_rx_misdelivery``) and a return discarded in the load cycle
-       (``test_credit``) had not run.
-   * - No test sets and clears an ERR bit in one cycle
-     - The cover point ``cov_set_and_clear`` has no test in the test plan and
-       was not hit. No test writes the clear of an ERR bit in the cycle in
-       which its event sets it.
+     - The coverage report over the first 20 of its 25 cases gave 99.7% of
+       lines and 99.0% of branches with the exclusions of
+       ``dv/coverage_exclusions.txt``, and 21 of the 23 cover points hit. The
+       two not hit, late merge and misdelivery queue overrun, belong to
+       ``test_top_rx_misdelivery``, which had not run, as had not
+       ``test_jtg_prim``, ``test_sched_long``, ``test_stats`` and
+       ``test_timebase``.
    * - Full-default runs use one window size
      - The eight-port, 512-flow tests run with ``WINDOW`` 64 only. Windows 32 and
        128 are tested with two and four ports.
