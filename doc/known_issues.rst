@@ -82,13 +82,13 @@ Verification
        section Mutant equivalence), and two equivalent mutants are waived in
        ``dv/mutant_waivers.tsv``.
    * - ``make coverage`` has not completed on this revision
-     - The coverage report over the first 20 of its 25 cases gave 99.7% of
-       lines and 99.0% of branches with the exclusions of
+     - The coverage report over 23 of its 25 cases gave 99.9% of lines and
+       99.2% of branches with the exclusions of
        ``dv/coverage_exclusions.txt``, and 21 of the 23 cover points hit. The
        two not hit, late merge and misdelivery queue overrun, belong to
        ``test_top_rx_misdelivery``, which had not run, as had not
-       ``test_jtg_prim``, ``test_sched_long``, ``test_stats`` and
-       ``test_timebase``.
+       ``test_jtg_prim``. The longest case run was ``test_sched_long`` at
+       64 flows, with 479 s of simulation.
    * - Full-default runs use one window size
      - The eight-port, 512-flow tests run with ``WINDOW`` 64 only. Windows 32 and
        128 are tested with two and four ports.

@@ -96,7 +96,7 @@ Parameters are `NUM_PORTS` (2, 4, 8), `FLOWS_PER_PORT` (64 to 512) and `WINDOW`
 | Every recorded slip matches the model | slip table equal to the model on every flow of every top-level transmit test | `make test` |
 | Eight ports, back-to-back 64-byte cells, one cell in eight misdelivered, no overrun, no unclassified cell | met on the default configuration, with aligned bursts | `make test` (`test_top_rx_misdelivery`) |
 | Every latency equal to the model's to the 2^-16 ns unit, including across a step | met | `make test` (`test_top_latency`, `test_top_rx_classes`) |
-| Line and branch coverage at least 90%, every cover point of the test plan hit | 99.7% of lines, 99.0% of branches, 21 of 23 cover points, over the first 20 of 25 cases (the run did not finish, see known issues) | `make coverage` |
+| Line and branch coverage at least 90%, every cover point of the test plan hit | 99.9% of lines, 99.2% of branches, 21 of 23 cover points, over 23 of 25 cases (the run did not finish, see known issues) | `make coverage` |
 | RTL mutants killed by the named test | 25 of 30 killed, 2 proved equivalent, 2 waived as equivalent, 1 open (see known issues) | `make mutants` (22 kills), then the same script on the two rows whose tests were extended and on `stats.02`, `verifier.01` and `primitives.03` |
 | Snapshot copy within 4,096 cycles | about 180 cycles (2 ports, 256 flows) and 250 cycles (default), worst 2,126 at full load on one flow in the unit test | `make test` (`test_top_rx_snapshot`, `test_stats`) |
 
