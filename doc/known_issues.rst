@@ -117,22 +117,31 @@ Verification
 
    * - Issue
      - Reason
-   * - CI takes far longer than ten minutes
-     - The scheduler's full-load and coarse-lap cases (``test_sched_long``) and
-       the coverage and mutant runs are long. CI gives Verilator the first
-       parameter set of each test module and the simulator every set.
-   * - Three surviving mutants lack an equivalence proof
-     - ``sched.05``, ``stats.02`` and ``verifier.01`` survive their tests. Each is
-       believed equivalent for the reason in ``dv/mutant_open.tsv`` but has no
-       eqy or mcy proof yet, so ``make mutants`` reports them as open. Two other
-       equivalent mutants are waived in ``dv/mutant_waivers.tsv``.
-   * - The mutant table holds 29 rows
-     - ``primitives.02`` left the table because it does not build in the
-       register-file macro configuration.
+   * - CI time against the half-hour aim is not measured
+     - The last full CI run took 3,511 s on eight idle cores. CI now runs
+       Verilator once, in ``make coverage``, takes that run as the mutant
+       baseline, shares one compiler cache between the mutant builds and
+       leaves the 512-flow scheduler sets to ``make test-long``. It has not
+       been run whole since. Verilator builds dominate the steps that were
+       timed: the coverage build of one top-level configuration took
+       41 minutes on two cores of a loaded machine, while each top-level
+       simulation took 16 s to 118 s.
+   * - ``sched.05`` survives without a proof, so ``make mutants`` fails
+     - It survives ``test_sched`` and is believed equivalent for the reason in
+       ``dv/mutant_open.tsv``, but has neither a killing test nor an
+       equivalence proof. The profile stage of the flow scheduler is being
+       restructured for timing, and the proof is left until then.
+       ``stats.02`` and ``verifier.01`` are proved equivalent (Formal proofs,
+       section Mutant equivalence), and two equivalent mutants are waived in
+       ``dv/mutant_waivers.tsv``.
    * - ``make coverage`` has not completed on this revision
-     - A run of 19 of its 22 cases gave 99.6% of lines and 98.7% of branches
-       with the exclusions of ``dv/coverage_exclusions.txt``. The cover points
-       of ``dv/tb/jtg_cover_binds.sv`` have no hit counts yet.
+     - The coverage report over 23 of its 25 cases gave 99.9% of lines and
+       99.2% of branches with the exclusions of
+       ``dv/coverage_exclusions.txt``, and 21 of the 23 cover points hit. The
+       two not hit, late merge and misdelivery queue overrun, belong to
+       ``test_top_rx_misdelivery``, which had not run, as had not
+       ``test_jtg_prim``. The longest case run was ``test_sched_long`` at
+       64 flows, with 479 s of simulation.
    * - Only one full-default test runs every window size
      - ``test_top_rx_misdelivery`` runs eight ports and 512 flows with ``WINDOW``
        32, 64 and 128. ``test_top_rx_snapshot`` runs the default configuration
@@ -175,7 +184,9 @@ Verification
        module. The simulator runs them in ``test_top_rx_misdelivery``,
        ``test_top_rx_snapshot`` and ``test_top_reset``.
    * - The slow-path proof is bounded to 12 cycles
-     - A full proof did not converge. Waiting-time bounds are checked only in
+     - The bound does not reach a full stage, an overrun or the wrap of the
+       order cycle. k-induction and abc pdr gave no full proof (Formal
+       proofs, section Limits). Waiting-time bounds are checked only in
        simulation.
    * - Assertions are off at time zero
      - A simulator started from a random state can see a clock edge before the

@@ -71,18 +71,24 @@ Everything runs from the repository root. Python packages are in
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each shipped configuration |
 | `make elab` | synthesis lint that refuses latches, loops, undriven and multiply driven nets |
-| `make test` | every cocotb test on Verilator and on the simulator, with a random start state (`SIM=`, `TESTS=`, `SEED=`) |
+| `make test` | every cocotb test on Verilator and on the simulator, with a random start state (`SIM=`, `TESTS=`, `SEED=`, `LONG=skip`) |
+| `make test-long` | the long parameter sets, which CI leaves out, on both simulators |
 | `make formal` | SymbiYosys proofs of [formal/](formal/README.rst) |
-| `make coverage` | the tests on Verilator with line, branch and cover-point coverage |
-| `make mutants MUTANT_UNITS="..."` | the RTL mutants of [dv/mutants.tsv](dv/mutants.tsv), deliberate test bugs applied to copies of `rtl/` |
+| `make coverage` | the first parameter set of each test module on Verilator with line, branch and cover-point coverage |
+| `make mutants MUTANT_UNITS="..."` | the RTL mutants of [dv/mutants.tsv](dv/mutants.tsv), deliberate test bugs applied to copies of `rtl/`, with the equivalence proofs of `formal/mutants/` |
 | `make synth` | synthesis of the default configuration, ASAP7 slow corner, 384 MHz |
 | `make pnr PNR_UNIT=unit` | synthesis and layout of one unit at the smallest configuration, and its figures (see Layout) |
 | `make pnr-equiv PNR_UNIT=unit` | the routed netlist of that unit proved equal to its RTL (after `make pnr`) |
 | `make netlist-test` | the synthesis netlist of the whole top at the smallest configuration runs `BackToBack64` in the simulator from X |
 | `bash .ci/run` | the CI run: install, lint, test, elab, formal, coverage, mutants |
 
-The CI run gives Verilator the first parameter set of each test module and the
-simulator every set. `make test` alone runs every set on both.
+`make test` alone runs every parameter set on both simulators. The CI run
+gives the simulator every set except the long ones, and runs the first set of
+each test module on Verilator once, in `make coverage`, whose builds carry the
+same assertions as those of `make test`. The mutants take that run as their
+baseline. A test module lists its long sets in `LONG_SETS` (never its first
+set, so every module keeps a case in CI), and `make test-long` runs them. The
+long sets are the 512-flow sets of `test_sched` and `test_sched_long`.
 
 Parameters are `NUM_PORTS` (2, 4, 8), `FLOWS_PER_PORT` (64 to 512) and `WINDOW`
 (32, 64, 128). The default is 8, 512 and 64.
@@ -145,7 +151,8 @@ issues).
 | Every recorded slip matches the model | slip table equal to the model on every flow of every top-level transmit test | `make test` |
 | Eight ports, back-to-back 64-byte cells, one cell in eight misdelivered, no overrun, no unclassified cell | met on the default configuration, with aligned bursts | `make test` (`test_top_rx_misdelivery`) |
 | Every latency equal to the model's to the 2^-16 ns unit, including across a step | met | `make test` (`test_top_latency`, `test_top_rx_classes`) |
-| RTL mutants killed by the named test | 24 of 29 killed, 2 waived as equivalent, 3 open (see known issues) | `make mutants` (22 kills), then the same script on the two rows whose tests were extended |
+| Line and branch coverage at least 90%, every cover point of the test plan hit | 99.9% of lines, 99.2% of branches, 21 of 23 cover points, over 23 of 25 cases (the run did not finish, see known issues) | `make coverage` |
+| RTL mutants killed by the named test | 25 of 30 killed, 2 proved equivalent, 2 waived as equivalent, 1 open (see known issues) | `make mutants` (22 kills), then the same script on the two rows whose tests were extended and on `stats.02`, `verifier.01` and `primitives.03` |
 | Snapshot copy within 4,096 cycles | about 180 cycles (2 ports, 256 flows) and 250 cycles (default), worst 2,126 at full load on one flow in the unit test | `make test` (`test_top_rx_snapshot`, `test_stats`) |
 
 ## Known issues
