@@ -46,6 +46,8 @@ MAX_WAIVERS = 2
 WORK = REPO / "build" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 KILLS = ("failed", "sim_error")
+# only tests listed in dv/known_failing.txt failed, as they do without a mutant
+PASSES = ("passed", "known_failing")
 RUN_LIMIT_S = 3600  # a whole pytest call: builds and all runs of one mutant
 PROOF_LIMIT_S = 1800
 
@@ -137,8 +139,10 @@ def passed_cases(junit):
     for case in ET.parse(junit).getroot().iter("testcase"):
         found = re.search(r"\[(?:\w+/)*(test_\w+)-verilator-", case.get("name", ""))
         if found:
+            skipped = case.find("skipped")
+            # an expected failure is a case whose only failures are listed ones
             good = case.find("failure") is None and case.find("error") is None \
-                and case.find("skipped") is None
+                and (skipped is None or skipped.get("type") == "pytest.xfail")
             outcomes[found.group(1)] = outcomes.get(found.group(1), True) and good
     return {test for test, good in outcomes.items() if good}
 
@@ -183,7 +187,7 @@ def run_mutant(row):
     if any(outcome in KILLS for outcome in outcomes):
         return "killed", f"killed by {' '.join(tests)}"
     detail = f"{' '.join(tests)}: {', '.join(sorted(set(outcomes)))} (log {folder / 'pytest.log'})"
-    if not all(outcome == "passed" for outcome in outcomes):
+    if not all(outcome in PASSES for outcome in outcomes):
         return "error", detail
     proof = prove(row, folder)
     if proof is None:
@@ -233,7 +237,7 @@ def main():
         tests = [test for test in tests if test not in good_tests]
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for test, folder, outcomes in pool.map(baseline, tests):
-            if outcomes and all(outcome == "passed" for outcome in outcomes):
+            if outcomes and all(outcome in PASSES for outcome in outcomes):
                 good_tests.add(test)
             else:
                 print(f"run_mutants: {test} does not pass without a mutant "
