@@ -9,5 +9,507 @@ differ.
 Flow scheduler
 --------------
 
+Every port has its own scheduler. It holds the port's wheel (coarse and fine
+slots), a wheel queue and a late queue for each of the eight channels, the
+holding set, the choice pipeline, the formation pipeline and one cell store. The
+cell that the emission rule chooses in run cycle ``c`` is selected in cycle
+``c - 1`` from an order of the dues computed in cycle ``c - 2``, and the choice is
+committed in cycle ``c``. Every RAM and every 512-entry flop array that depends on
+the choice is addressed from the registered selection, and the builder receives
+tag, length and sequence one cycle after the commit, in time for a first beat in
+cycle ``c + 2``.
+
+Below, ``now`` is the run cycle of the current clock cycle and cycles are named
+relative to the committed choice ``c``. An item is one cell as the choice sees it:
+a queue head, a holding entry or a cell being placed. Flow ``j`` in a formula is
+the committed cell, ``j + 1`` its successor and ``j + 2`` the cell after that.
+
+Pipeline
+~~~~~~~~
+
+.. list-table:: Choice and formation stages
+   :header-rows: 1
+   :widths: 8 8 40 30
+
+   * - Stage
+     - Cycle
+     - Holds at its end
+     - Critical operation
+   * - order
+     - ``c - 2``
+     - ``lt[i][k]`` (due of item ``i`` below due of item ``k``) for the 24 items,
+       and per item the eligibility bits ``due <= now + 3`` and ``due <= now + 4``
+     - 48-bit compare of two registers, or a three-operand compare against the
+       successor's due after the delta read
+   * - select
+     - ``c - 1``
+     - selection record: item index, flow, channel, source, due, valid
+     - movers, late heads, channel offers and winner from registered bits and
+       the predicted credit flags
+   * - commit
+     - ``c``
+     - consume, pops, drop flag, successor due, paced due, two 8x16 partial
+       products of the random gap. RAM reads issued
+     - 512-entry flop array reads, 64-entry profile mux, 8x16 multiply
+   * - F1
+     - ``c + 1``
+     - gap ``G_{j+1}``, ideal ``I_{j+2}``, due ``D_{j+2}`` and its delta, next
+       xorshift half, successor's cell fields and the builder header
+     - one carry-save add after the RAM reads
+   * - F2
+     - ``c + 2``
+     - placement of the successor, write-back of the flow, ideal and due RAMs
+     - ramp clamp compare, wheel read for a far placement
+
+The choice never commits in two consecutive cycles, because a chosen cell cannot
+present its first beat in the cycle after its choice and a drop blocks the next
+cycle. Every cycle runs an order and a select stage. A select result is used only
+when its commit cycle may choose.
+
+Queue heads
+~~~~~~~~~~~
+
+Each wheel queue and each late queue keeps its first two cells in flops, the head
+and the second. Cells behind the second are linked through the next pointers. The
+holding set keeps four entries in flops. All fields the order and select stages
+use are in these registers. Formation fields that depend on the flow (next-due
+delta, xorshift half, profile number, beat count) are read from flop arrays in
+the commit cycle, so they are never needed in an item.
+
+.. list-table:: Item registers
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``valid``
+     - 1
+     - the position holds a cell
+   * - ``flow``
+     - 9
+     - flow within the port
+   * - ``due``
+     - 48
+     - due cycle as a signed run cycle
+   * - ``channel``
+     - 3
+     - holding entries only, implied by the queue otherwise
+   * - ``older``
+     - 4
+     - holding entries only, placed before each other entry
+
+The whole 48-bit due is kept. A narrower form relative to ``now`` would lose the
+order of two cells that both lag by more than its range, and such cells must still
+leave in due order.
+
+The fine slot word gains the second cell of each channel list (head, second,
+tail, valid per channel), maintained by the read-modify-write that appends a cell
+at placement and migration. A slot's lists then fill both head positions of an
+empty wheel queue without a next-pointer read. All cells of one slot list share
+the slot's due.
+
+.. list-table:: Head updates at the end of a cycle
+   :header-rows: 1
+   :widths: 30 50
+
+   * - Event
+     - Update
+   * - pop of the head
+     - head takes the second, and a queue without a second becomes empty. If the
+       second was the tail the queue keeps one cell,
+       otherwise the second is refilled (next pointer read and due-store read in
+       the commit cycle, loaded at the end of ``c + 1``)
+   * - merge into an empty queue
+     - head and second from the slot word, due from the merge registers, tail
+       from the slot word
+   * - merge into a queue with one cell
+     - second takes the list head, tail updated, no link write
+   * - merge into a queue with two or more cells
+     - link write ``next[tail] = list head``, tail updated
+   * - move into an empty late queue
+     - head from the holding entry (flow, due)
+   * - move into a late queue with one cell
+     - second from the holding entry
+   * - move into a longer late queue
+     - link write ``next[tail] = flow``, tail updated
+
+A pop and a merge of the same wheel queue in one cycle act in the order pop, then
+merge. A merge into a queue whose last cell is popped in that cycle therefore
+loads both head positions from the slot word. When a refill reads
+``next[second]`` in the cycle a merge or move writes that pointer (the second is
+the tail), the read takes the written value. A move into an empty late queue in
+the cycle the choice commits that same cell (the holding entry was selected as the
+channel's late head) removes the entry and leaves the late queue empty. The due
+store is written in F2 and read by refills. A refill that reads the address being
+written takes the write data.
+
+Order stage
+~~~~~~~~~~~
+
+In cycle ``t`` the order stage forms the items as they stand in cycle ``t + 2``,
+for a commit in ``t + 2``, and compares every pair. The 24 items are:
+
+* eight wheel heads, each the second if the commit of cycle ``t`` pops its head,
+  the merge head of cycle ``t`` if the queue is then empty, otherwise the head,
+* eight late heads, each the second if the commit of cycle ``t`` pops its head,
+  otherwise the head,
+* the four holding entries,
+* the cell placed in cycle ``t`` (its record was registered in ``t - 1``),
+* the cell placed in ``t + 1`` (the successor or replacement of the commit of
+  ``t - 1``, or an enabled flow's first cell),
+* the two cells that the commit of cycle ``t`` may place in ``t + 2``: the
+  successor with due ``D_j + delta_j`` and the replacement with due ``D_j``. When
+  the formation slot of ``t`` serves an enable instead, the first of them is the
+  enabled flow's first cell.
+
+A merge in ``t + 1`` carries due ``t + 5`` and cannot be offered in ``t + 2``, so it
+is left out. The pop selects and the commit flag are registers or one gate from registers, so
+the stage is a 2:1 mux in front of each compare. The successor's due is not yet a
+register in cycle ``t``. Its compares are made as three-operand compares, a 3:2
+compressor on ``D_j``, ``delta_j`` and the negated other due followed by the carry
+chain. Equality with a sum is found from the compressor outputs without a carry.
+A credit-paced successor is due ``c + m`` with ``m >= 4`` (see Formation). Only
+``m = 4`` can make it eligible two cycles later, so its compares use the register
+``now + 4`` and its eligibility bit is ``m = 4``.
+
+Eligibility is registered twice per item, ``due <= t + 3`` (eligible in ``t + 1``)
+and ``due <= t + 4`` (eligible in ``t + 2``), against the registers ``now + 3`` and
+``now + 4``, which count up with the run cycle. Ties are not compared. The select
+stage resolves them from static facts: the wheel head wins a tie within its
+channel, an earlier placed holding entry wins within the holding set, and the
+lower channel wins across channels.
+
+Select stage
+~~~~~~~~~~~~
+
+In cycle ``s = c - 1`` the select stage decides which cell the emission rule
+chooses in cycle ``c``, if a choice happens then. It uses only the order bits
+registered in ``s - 1``, the queue and holding registers of ``s`` and the
+predicted credit flags.
+
+1. Holding movers of ``s`` come from the holding unit, which computes them in
+   every cycle from the same registered bits (eligible entry of the channel with
+   no eligible earlier entry of that channel).
+2. The late head of cycle ``c`` for each channel is the late-queue head of ``s``
+   if the queue is not empty, else the channel's mover of ``s`` if there is one,
+   else the entry that moves in ``c``: the eligible-in-``c`` entry of that
+   channel, among the entries of ``s`` (the cell placed in ``s`` included) and the
+   cell placed in ``c``, with no eligible earlier one. A late head that arrived by
+   a move in ``s - 1``, and a holding entry that was placed in ``s - 1``, carry for
+   one cycle the order-stage index they had, so their order bits are found.
+3. The offer of each channel is its wheel head if eligible in ``c`` and not later
+   than the late head, otherwise the late head.
+4. Channel ``a`` precedes ``b`` when its offer's due is lower, or equal and
+   ``a < b``.
+5. The candidates are the offering channels whose predicted credit flag is set.
+   The winner is the candidate that no other candidate precedes. Its record is
+   registered as the selection.
+
+Credit is not used in the order stage, and the select stage uses exactly
+``C(c) > 0``. A commit in ``c`` requires that no commit took place in ``c - 1``,
+so ``chosen(c - 1) = 0`` and ``C(c) = min(C(c - 1) + returned(c - 2), CREDIT_INIT)``,
+or ``CREDIT_INIT`` after a load in ``c - 1``. The credit manager registers the zero
+test of this value as ``credit_next_ok`` at the end of ``c - 2``. It is set when
+``CREDIT_INIT`` is not zero and either its present next-cycle flag (which
+includes ``chosen(c - 2)`` and the return of ``c - 3``) is set or the sideband
+transfer of ``c - 2`` returns a nonzero count to that port and channel. A load
+decided in ``c - 2`` sets it from ``CREDIT_INIT``. A return transferred in ``c - 2``,
+between the order and select stages, is therefore counted exactly when the
+specification counts it. A return in ``c - 1`` first counts in ``C(c + 1)``, as
+specified.
+
+Commit stage
+~~~~~~~~~~~~
+
+In cycle ``c`` the commit takes place when the selection is valid, the run is
+active and not stopping, the port is not quiesced and the builder's slot is free
+(``desc_ready``, a builder register). The commit chooses the cell unless it is
+stale, in which case it drops it.
+
+.. list-table:: Commit outputs
+   :header-rows: 1
+
+   * - Output
+     - Source
+   * - ``consume_valid_o``, ``consume_channel_o``
+     - commit and not stale. The credit manager applies it in ``C(c + 1)`` through
+       its prepared take path, as today
+   * - pops
+     - the selection's source queue, or the holding entry for a same-cycle move.
+       An assertion checks that the popped cell is the selected flow
+   * - stale
+     - ``stale_q[flow]`` read with the registered flow, or a flow write performed
+       in ``c`` to that flow
+   * - descriptor to the builder
+     - flow, channel and due from the selection in ``c``. Tag, length and
+       sequence from the cell store in ``c + 1``
+   * - ``tx_event_o.dropped``
+     - registered drop
+
+The builder marks its slot full in ``c``. In ``c + 1`` it takes the store's read
+data straight into the header beat, computing the header check and the PRBS seed
+in that cycle, and launches the cell if the due test (made in ``c`` on the
+registered due) and the port allow. Otherwise it keeps the fields in the staged
+slot. The first-payload trailer term is computed one cycle later from the seed
+register. The builder replaces ``planned_free_o`` by ``free_beats_o``, the
+registered number of beats the port still has to present from the present
+cycle on (0 to 8).
+
+Formation
+~~~~~~~~~
+
+The successor's due ``D_{j+1}`` is known in the commit cycle, because every flow
+keeps the delta from its linked cell's due to its next cell's due in a flop array.
+``delta = D_{j+1} - D_j`` is below 2^17, so it takes 17 bits. The formation of
+``j + 1`` must then produce ``D_{j+2}`` and the new delta by the end of ``c + 1``,
+because ``j + 1`` can be committed in ``c + 2`` and its own successor enters the
+order stage in ``c + 2``.
+
+.. list-table:: Formation stages
+   :header-rows: 1
+   :widths: 10 60
+
+   * - Stage
+     - Work
+   * - commit ``c``
+     - flop arrays read with the registered flow: ``delta``, xorshift half
+       ``x_{j+1}[31:16]``, profile number, beat count ``B_j``, paced, stale,
+       linked, channel. ``D_{j+1} = D_j + delta`` (registered for the stages
+       after). ``B[39:24]`` of the profile from a flop copy of both tables, picked
+       by the table active in ``c + 1``. Two 8x16 partial products of
+       ``x[31:16] * B[39:24]``. Paced successor due ``c + max(2, free_beats) + B_j``,
+       added on the low 6 bits with the upper bits taken from ``now`` or from a
+       registered ``now + 64``. RAM reads issued: cell store, ideal RAM, flow RAM,
+       profile RAM (row of the table active in ``c + 1``), due store for a refill
+   * - F1 ``c + 1``
+     - ``G_{j+1}`` by kind: ``A``, ``A`` or ``B`` by ``position < N - 1`` (``N = 0``
+       counting as 1), the
+       ramp state, or ``min(A + P << 8, 2^40 - 1)``. ``I_{j+2} = I + G`` and
+       ``D_{j+2} = (I + G + 2^24 - 1) >> 24`` as carry-save adds, with
+       ``I = I_{j+1}`` (or ``I_j`` for a replacement). On/off forms both sums and
+       the position compare selects. Random adds the partial products in the
+       carry-save tree and selects the saturated sum by the carry out of
+       ``A + P << 8``, computed in parallel. The new delta,
+       ``(f + G + 2^24 - 1 - [f != 0] 2^24) >> 24`` with ``f`` the fraction of
+       ``I``, is a parallel 41-bit add. The stored xorshift state advances once when
+       the kind is random, and the array takes the upper half of the stored state
+       advanced once more. Sequence increment, ramp ``G + STEP``, next burst position, length clamp and beat count. Writes: cell
+       store (successor's tag, length, sequence), flop arrays (delta, xorshift
+       half, beat count, paced)
+   * - F2 ``c + 2``
+     - ramp clamp against ``B``. Placement of the successor (or replacement) with
+       its due: holding set if ``due < now + 8``, else the wheel as today. Writes:
+       flow RAM (state), ideal RAM (``I`` of the new cell and of its successor),
+       due store, linked bit
+
+Each stage holds one wide add, compare chain or multiply after its RAM or flop
+array read, with parallel adds where a select follows. A formation read that hits
+a write of the same flow in that cycle takes the written data, as today.
+
+``PlacementDelay = 2`` holds. The successor is formed in ``c + 1`` and placed in
+``c + 2``. Its due entered the order stage of cycle ``c`` (three-operand compare),
+it was selectable in ``c + 1`` through the holding-set prediction of the select
+stage, and it can be committed in ``c + 2``. Its own delta and formation fields are
+in the flop arrays at the end of ``c + 1``, which is when its commit in ``c + 2``
+reads them. A flow enabled by a write performed in ``w`` gets
+``I_0 = w + 2 + offset``, added in ``w`` and registered. The cell uses the
+formation slot of ``w + 1`` (``w + 2`` after a commit in ``w + 1``) and is placed in
+``w + 3`` (``w + 4``). At run start every enabled flow is formed and placed in the
+wheel in flow order, at least ``FLOWS_PER_PORT + 16`` cycles before it can be due.
+
+Offers and starvation
+~~~~~~~~~~~~~~~~~~~~~
+
+``offer_o[ch]`` in cycle ``x`` is the specification's offer: the wheel head is
+eligible in ``x`` (bit registered by the order stage of ``x - 1`` for the head
+after that cycle's pop), or the late queue is not empty in ``x``, or the holding
+unit moves a cell of that channel in ``x``. All three are registers or the
+holding unit's mover logic, so the offer has no gap after a pop. The credit
+manager's timer is unchanged. For an episode whose first starving cycle is
+``x0``, the timer reaches a ``STARVE_TIMEOUT`` of ``N`` in cycle ``x0 + N - 1``, the
+cycle in which the specification sets ``ERR.CREDIT_STARVED``. The register path
+after the credit manager is unchanged. The reference model already evaluates the
+offer in every cycle, so it is unchanged.
+
+Cell store and next pointers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A flow has at most one cell in the scheduler and belongs to one channel, so one
+store indexed by flow serves all channels of the port. The order stage needs only
+dues, which live in the item registers and in the due store, so tag, length and
+sequence are read once, for the committed flow.
+
+.. list-table:: Memories of one port at the default size
+   :header-rows: 1
+   :widths: 24 14 8 8 30
+
+   * - Memory
+     - Words x bits
+     - Reads
+     - Writes
+     - Users
+   * - cell store (RAM)
+     - 512 x 57
+     - 1
+     - 1
+     - commit read, F1 write
+   * - due store (RAM)
+     - 512 x 48
+     - 1
+     - 1
+     - refill read, F2 write
+   * - flow RAM
+     - 512 x 229
+     - 1
+     - 1
+     - commit or table read, F2 or table write
+   * - ideal RAM
+     - 512 x 145
+     - 1
+     - 1
+     - commit read, F2 write
+   * - fine ranges (RAM)
+     - 4 x 2 x 256 x 224
+     - 1 each
+     - 1 each
+     - scan and placement copies
+   * - coarse wheel (RAM)
+     - 1,024 x 18
+     - 1
+     - 1
+     - as today
+   * - slot info (RAM)
+     - 512 x 13
+     - 1
+     - 1
+     - as today
+   * - next pointers (flops)
+     - 512 x 9
+     - 2
+     - 17
+     - refill and migration walk, 4 wheel, 8 merge and 5 move writes
+   * - formation arrays (flops)
+     - 512 x 41
+     - 1
+     - 2
+     - delta 17, xorshift half 16, beats 4, paced 1, channel 3. Commit read,
+       F1 and table writes
+   * - stale, linked, profile (flops)
+     - 512 x 8
+     - 2
+     - 2
+     - as today
+   * - profile ``B[39:24]`` copy (flops)
+     - 2 x 64 x 16
+     - 1 per port
+     - 1
+     - shared by the ports, written with the profile RAMs
+
+The late-queue links are written by holding entry (four entries and the cell being
+placed) instead of by channel, because at most five cells move in a cycle. The
+next-pointer array therefore has 17 write ports instead of 20. No two ports write
+one entry in a cycle. The item registers and order bits hold about 3,000 flops a
+port. Against the eight stores of 512 x 105 bits that they replace, a port saves
+about 210 kbit of RAM, after the cell store, the due store, the wider ideal RAM
+and the wider fine slots, and adds about 21,000 flops in the formation arrays.
+The formation arrays are flops because the successor's due and the multiply
+operands are needed in the commit cycle itself, and a RAM read issued from the
+registered selection returns one cycle too late.
+
+Drops, table writes, stop and resynchronization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A flow write performed in ``w`` changes the flow RAM and profile number and sets
+``stale_q`` when the flow is linked. It also writes the formation arrays with the
+restarted xorshift half (the seed advanced once, a zero seed counting as 1) and
+the new channel. A formation of that flow still in flight keeps neither its state
+write-back nor its array write of the xorshift half, as the state write-back is
+suppressed today, and the cell it places is stale. The cell in the scheduler keeps
+its due and position. When it is committed it is dropped: no consume, ``TX_DROPPED``
+counts, the queue is popped, and the commit of ``c + 1`` is blocked as after any
+commit. If the flow is still enabled the replacement is formed from the new
+entry with ``I = I_j`` and due ``D_j``, placed in ``c + 2`` on its new channel, and
+the select stage of ``c + 1`` uses the replacement item of the order stage of
+``c``. A write performed in the commit cycle itself is forwarded to the stale test
+and to the partial-product inputs.
+
+Run stop fires in cycle ``n``. A commit in ``n`` still takes place, and its
+formation runs to placement. From ``n + 1`` no commit takes place, so a selection
+made in ``n`` is discarded and its cell stays queued. Once the chosen cell and the
+cell being sent have finished, the flush clears the wheel, the queues, the holding
+set, the item and selection registers, the formation valid bits and the linked
+and stale bits, as today.
+
+A ``RESYNC`` quiesce blocks commits from ``b + 1``. The order and select stages keep
+running. In the ``LOAD`` cycle the credit manager predicts ``CREDIT_INIT`` for the
+next cycle, so the select stage of ``LOAD`` can choose for ``LOAD + 1``.
+
+Due compares and long lags
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Dues and the run cycle are 48-bit two's-complement run cycles, negative only
+before ``n0``. Every compare is a signed compare of whole values, split into
+24-bit halves (high less, high equal, low less) ahead of the register. It is
+exact for all values between ``-2^20`` and ``2^47``, that is for any lag during the
+first 2^47 cycles (about 4.2 days) of a run. A formal property on the compare
+unit checks ``lt == ($signed(a) < $signed(b))`` and the eligibility bits against
+``$signed(due) <= $signed(now) + 3`` and ``+ 4`` for a free run cycle and free dues in
+that range, which covers lags beyond 2^31 cycles.
+
+Cases
+~~~~~
+
+A choice meeting a refill of the same channel. The commit in ``c`` pops the head
+of wheel queue 3, whose second is present. The order stage of ``c`` already uses
+the second, so channel 3 can be chosen again in ``c + 2``. The refill reads
+``next[second]`` and the due store in ``c`` and loads the new second at the end
+of ``c + 1``, in time for the order stage of ``c + 2`` and a further pop in
+``c + 4``. If a merge in ``c`` links behind the second, the read takes the merge
+head.
+
+A merge into an empty queue in the choice cycle. The merge registers of ``c``
+carry slot ``c + 4``. The order stage of ``c`` uses the merge head as the wheel
+head, and it is eligible for a commit in ``c + 2``, exactly when the
+specification first offers it. If the commit of ``c`` pops the queue's last cell,
+pop then merge leaves the slot's head and second in the queue.
+
+Credit arriving between the two halves. With ``C = 0`` on channel 2, a return of 1
+for channel 2 is transferred in ``c - 2``. It sets ``credit_next_ok`` at the end of
+``c - 2``, and the select stage of ``c - 1`` may pick channel 2 for ``c``, as
+``C(c) = 1``. The counter itself takes the return in ``c - 1``, as today. The same return in ``c - 1`` is not seen by
+that select stage, and the specification does not count it before ``c + 1``.
+
+Back-to-back cells of one flow at gap 2.0. Cell ``k`` is due ``c + 2`` and committed
+in ``c``, ``delta = 2``. The order stage of ``c`` compares ``D_k + 2 = c + 4``. The
+successor is placed in ``c + 2`` into the holding set, is eligible in ``c + 2`` and
+moves to the empty late queue in that cycle. The select stage of ``c + 1``
+predicted that move, so it is committed in ``c + 2``. F1 of ``c + 1`` wrote its delta
+of 2, and the pattern repeats every two cycles. The builder gets each cell's
+fields in the cycle after its commit and presents the first beat at its due, so
+the slip is zero.
+
+A stale cell at the head. Flow 40 is written in ``w``. Its cell heads the late
+queue of channel 1 and is selected in ``c - 1``. The commit in ``c`` finds
+``stale_q[40]`` set, drops the cell without a credit and pops the queue. No commit
+takes place in ``c + 1``. The replacement, due ``D`` on the flow's new channel, is
+placed in ``c + 2`` and, since ``D <= c + 2``, moves to that channel's late queue and
+may be committed in ``c + 2``.
+
+Run stop in the middle of a choice. The stop fires in ``n``, after the select stage
+of ``n - 1`` picked cell A and while the select stage of ``n`` picks cell B. A is
+committed in ``n`` and sent, and its successor is placed in ``n + 2``. B is not
+committed. The flush then clears everything, including A's successor.
+
+Timing risks
+~~~~~~~~~~~~
+
+The select stage is the longest path: mover and late-head selection, offer
+selection, channel order from one-hot picks of order bits, the credit mask and a
+24-way record mux, about 20 gate levels. The commit stage's partial products sit
+behind two 512-entry reads and a 64-entry mux. The order stage's successor
+compares sit behind the delta read. F1 carries a five-operand carry-save tree
+before a 72-bit carry chain, after RAM read data. These four paths are to be
+checked first in synthesis.
+
 Statistics
 ----------
