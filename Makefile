@@ -61,7 +61,7 @@ PYTEST_OPTS = -o cache_dir=$(BUILD)/pytest_cache -rfE -v --show-capture=no \
   -n $(TEST_JOBS) --dist loadgroup
 PYTEST = $(PYTHON) -m pytest $(PYTEST_PATHS) $(PYTEST_OPTS)
 
-.PHONY: help lint elab test coverage synth equiv formal mutants tools clean
+.PHONY: help lint elab test coverage synth synth-sched equiv formal mutants tools clean
 
 help:
 	@echo "make lint      Verilator -Wall and slang on $(TOP), each configuration"
@@ -69,6 +69,7 @@ help:
 	@echo "make test      cocotb tests on both simulators (SIM=verilator, TESTS=test_x, SEED=n)"
 	@echo "make coverage  cocotb tests on Verilator with line and user coverage"
 	@echo "make synth     synthesis of the default $(TOP), ASAP7 slow corner, 384 MHz"
+	@echo "make synth-sched  one port's flow scheduler alone, same corner and clock"
 	@echo "make equiv     the synthesis netlist proved equal to the RTL"
 	@echo "make formal    SymbiYosys proofs in formal/ (table in the output, logs in build/formal/)"
 	@echo "make mutants   mutation runs, MUTANT_UNITS=\"unit ..\" (rows in dv/mutants.tsv)"
@@ -155,6 +156,18 @@ synth:
 	grep -E '^(cells|worst_slack_ps) ' $(BUILD)/synth/summary.txt | sed 's/^/synth: /'; \
 	echo "synth: $$(grep -c '^Warning' $(BUILD)/synth/synth.log || true) warnings in build/synth/synth.log"; \
 	echo "synth: reports in build/synth/"
+
+# One port's flow scheduler alone, at its default parameters, in build/synth-sched/.
+SCHED_TOP := jtg_sched
+synth-sched:
+	@for lib in $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS); do test -f $$lib \
+	  || { echo "synth-sched: no Liberty file $$lib (is FLOW_HOME set?)"; exit 1; }; done
+	@rm -rf $(BUILD)/synth-sched; mkdir -p $(BUILD)/synth-sched; cd $(DESIGN_ROOT); \
+	$(call SYNTH_CMD,$(FILELIST),$(SDC),$(BUILD)/synth-sched,$(SYNTH_DEFINES),,$(SCHED_TOP)) \
+	  > $(BUILD)/synth-sched/synth.log 2>&1 || { tail -n 40 $(BUILD)/synth-sched/synth.log; exit 1; }; \
+	test -s $(BUILD)/synth-sched/summary.txt || { echo "synth-sched: no summary written"; exit 1; }; \
+	grep -E '^(cells|worst_slack_ps) ' $(BUILD)/synth-sched/summary.txt | sed 's/^/synth-sched: /'; \
+	echo "synth-sched: reports in build/synth-sched/"
 
 # The synthesis netlist against the RTL (run make synth first).
 equiv:
