@@ -37,7 +37,7 @@ Pipeline
      - Critical operation
    * - order
      - ``c - 2``
-     - ``lt[i][k]`` (due of item ``i`` below due of item ``k``) for the 24 items,
+          - ``lt[i][k]`` (due of item ``i`` below due of item ``k``) for the 26 items,
        and per item the eligibility bits ``due <= now + 3`` and ``due <= now + 4``
      - 48-bit compare of two registers, or a three-operand compare against the
        successor's due after the delta read
@@ -48,8 +48,9 @@ Pipeline
        the predicted credit flags
    * - commit
      - ``c``
-     - consume, pops, drop flag, successor due, paced due, two 8x16 partial
-       products of the random gap. RAM reads issued
+          - consume, pops, drop and replacement flags, stale and linked updates,
+       successor due, paced due, two 8x16 partial products of the random gap.
+       RAM reads issued
      - 512-entry flop array reads, 64-entry profile mux, 8x16 multiply
    * - F1
      - ``c + 1``
@@ -69,9 +70,8 @@ when its commit cycle may choose.
 Queue heads
 ~~~~~~~~~~~
 
-Each wheel queue and each late queue keeps its first two cells in flops, the head
-and the second. Cells behind the second are linked through the next pointers. The
-holding set keeps four entries in flops. All fields the order and select stages
+Each wheel queue and each late queue keeps its first two cells in flops, the head and the second. Cells behind the second are linked through the next pointers. The
+holding set keeps six entries in flops. All fields the order and select stages
 use are in these registers. Formation fields that depend on the flow (next-due
 delta, xorshift half, profile number, beat count) are read from flop arrays in
 the commit cycle, so they are never needed in an item.
@@ -94,19 +94,49 @@ the commit cycle, so they are never needed in an item.
    * - ``channel``
      - 3
      - holding entries only, implied by the queue otherwise
-   * - ``older``
-     - 4
+      * - ``older``
+     - 6
      - holding entries only, placed before each other entry
 
 The whole 48-bit due is kept. A narrower form relative to ``now`` would lose the
 order of two cells that both lag by more than its range, and such cells must still
 leave in due order.
 
+At most five cells are in the holding set at the end of any cycle. A cell enters
+it only when its due is below its placement cycle plus 8, so it is eligible at most
+five cycles after placement. At most one cell is placed a cycle (one formation
+slot), and each channel moves one eligible cell a cycle. At the end of the last
+cycle in which a channel moved nothing, it has no eligible cell left, so all its
+cells were placed in the five cycles up to then, and in every later cycle it moves
+one cell while at most one is placed. Summed over the channels the bound stays
+five, because one placement a cycle is shared by all of them. The set has six
+entries so that the cell being placed always finds a free entry without waiting
+for the entry that a move frees in the same cycle. An assertion fires when a
+placement finds no free entry. The bound holds for flow writes at any rate,
+including enables placed between commits.
+
 The fine slot word gains the second cell of each channel list (head, second,
 tail, valid per channel), maintained by the read-modify-write that appends a cell
 at placement and migration. A slot's lists then fill both head positions of an
 empty wheel queue without a next-pointer read. All cells of one slot list share
 the slot's due.
+
+A placement and the migration walk never append to the same range in one cycle.
+A range opens for direct placement only after its coarse slot has migrated, and a
+placement due in the block being migrated joins the migration walk's list, as
+today. Placement reads and writes the placement copy of its range, migration
+those of the range it fills, so each copy sees at most one read and one write a
+cycle, and the write goes to both copies of its range. The scanner frees a slot
+by clearing its live bit, not by a write. Two appends to one slot in consecutive
+cycles are chained by forwarding: the second takes the first one's write data in
+place of the read data, which is one cycle old.
+
+Each queue also keeps its size class, one of empty, one cell, two cells and three
+or more. A queue has two cells when its second is its tail, which is tested when
+the second is loaded. A pop of a queue with three or more cells leaves the class
+two or more until the refill lands, and the merge and move rows below use that
+class, not the valid bit of the second register, because the second is empty
+while its refill is pending.
 
 .. list-table:: Head updates at the end of a cycle
    :header-rows: 1
@@ -122,20 +152,23 @@ the slot's due.
    * - merge into an empty queue
      - head and second from the slot word, due from the merge registers, tail
        from the slot word
-   * - merge into a queue with one cell
+      * - merge into a queue with one cell
      - second takes the list head, tail updated, no link write
-   * - merge into a queue with two or more cells
+   * - merge into a queue with two or more cells (refill pending included)
      - link write ``next[tail] = list head``, tail updated
    * - move into an empty late queue
      - head from the holding entry (flow, due)
    * - move into a late queue with one cell
      - second from the holding entry
-   * - move into a longer late queue
+   * - move into a late queue with two or more cells (refill pending included)
      - link write ``next[tail] = flow``, tail updated
 
 A pop and a merge of the same wheel queue in one cycle act in the order pop, then
-merge. A merge into a queue whose last cell is popped in that cycle therefore
-loads both head positions from the slot word. When a refill reads
+merge, and a pop and a move of the same late queue in the order pop, then move.
+The rows above apply to the queue as the pop leaves it. A merge into a queue whose
+last cell is popped in that cycle therefore loads both head positions from the
+slot word, and a move into a late queue whose last cell is popped loads the head
+from the holding entry. When a refill reads
 ``next[second]`` in the cycle a merge or move writes that pointer (the second is
 the tail), the read takes the written value. A move into an empty late queue in
 the cycle the choice commits that same cell (the holding entry was selected as the
@@ -147,20 +180,24 @@ Order stage
 ~~~~~~~~~~~
 
 In cycle ``t`` the order stage forms the items as they stand in cycle ``t + 2``,
-for a commit in ``t + 2``, and compares every pair. The 24 items are:
+for a commit in ``t + 2``, and compares every pair. The 26 items are:
 
-* eight wheel heads, each the second if the commit of cycle ``t`` pops its head,
-  the merge head of cycle ``t`` if the queue is then empty, otherwise the head,
+* eight wheel heads, each ``pop ? (two or more ? second : merge head) : (head
+  valid ? head : merge head)``, where ``pop`` is the commit of cycle ``t`` popping
+  that queue and ``merge head`` is the head of the merge of cycle ``t`` (invalid
+  without a merge),
 * eight late heads, each the second if the commit of cycle ``t`` pops its head,
   otherwise the head,
-* the four holding entries,
+* the six holding entries,
 * the cell placed in cycle ``t`` (its record was registered in ``t - 1``),
 * the cell placed in ``t + 1`` (the successor or replacement of the commit of
   ``t - 1``, or an enabled flow's first cell),
-* the two cells that the commit of cycle ``t`` may place in ``t + 2``: the
-  successor with due ``D_j + delta_j`` and the replacement with due ``D_j``. When
+* the two cells that the commit of cycle ``t`` may place in ``t + 2``:   the successor with due ``D_j + delta_j`` and the replacement with due ``D_j``. When
   the formation slot of ``t`` serves an enable instead, the first of them is the
-  enabled flow's first cell.
+  enabled flow's first cell. Which of the two exists is known only at the end of
+  ``t``: the successor when the commit chooses, the replacement when it drops a
+  cell of a flow that is still enabled (see Drops). Both flags are registered at
+  the end of ``t`` for the select stage of ``t + 1``.
 
 A merge in ``t + 1`` carries due ``t + 5`` and cannot be offered in ``t + 2``, so it
 is left out. The pop selects and the commit flag are registers or one gate from registers, so
@@ -194,7 +231,9 @@ predicted credit flags.
    if the queue is not empty, else the channel's mover of ``s`` if there is one,
    else the entry that moves in ``c``: the eligible-in-``c`` entry of that
    channel, among the entries of ``s`` (the cell placed in ``s`` included) and the
-   cell placed in ``c``, with no eligible earlier one. A late head that arrived by
+   cell placed in ``c``, with no eligible earlier one. The cell placed in ``c``
+   counts only when its registered flag of ``s`` is set (successor, replacement or
+   enabled first cell). A late head that arrived by
    a move in ``s - 1``, and a holding entry that was placed in ``s - 1``, carry for
    one cycle the order-stage index they had, so their order bits are found.
 3. The offer of each channel is its wheel head if eligible in ``c`` and not later
@@ -237,9 +276,12 @@ stale, in which case it drops it.
    * - pops
      - the selection's source queue, or the holding entry for a same-cycle move.
        An assertion checks that the popped cell is the selected flow
-   * - stale
+      * - stale
      - ``stale_q[flow]`` read with the registered flow, or a flow write performed
        in ``c`` to that flow
+   * - enabled
+     - ``enable_q[flow]`` read with the registered flow, or the enable bit of a
+       flow write performed in ``c`` to that flow
    * - descriptor to the builder
      - flow, channel and due from the selection in ``c``. Tag, length and
        sequence from the cell store in ``c + 1``
@@ -313,8 +355,10 @@ stage, and it can be committed in ``c + 2``. Its own delta and formation fields 
 in the flop arrays at the end of ``c + 1``, which is when its commit in ``c + 2``
 reads them. A flow enabled by a write performed in ``w`` gets
 ``I_0 = w + 2 + offset``, added in ``w`` and registered. The cell uses the
-formation slot of ``w + 1`` (``w + 2`` after a commit in ``w + 1``) and is placed in
-``w + 3`` (``w + 4``). At run start every enabled flow is formed and placed in the
+formation slot of ``w + 1`` and is placed in ``w + 3``. A commit in ``w + 1``,
+whether it chooses or drops, takes that slot, so the cell then uses the slot of
+``w + 2`` and is placed in ``w + 4``, as the specification states. One formation
+slot a cycle means that at most one cell is placed in a cycle. At run start every enabled flow is formed and placed in the
 wheel in flow order, at least ``FLOWS_PER_PORT + 16`` cycles before it can be due.
 
 Offers and starvation
@@ -386,28 +430,35 @@ sequence are read once, for the committed flow.
    * - next pointers (flops)
      - 512 x 9
      - 2
-     - 17
-     - refill and migration walk, 4 wheel, 8 merge and 5 move writes
+          - 19
+     - refill and migration walk, 4 wheel, 8 merge and 7 move writes
    * - formation arrays (flops)
      - 512 x 41
      - 1
      - 2
      - delta 17, xorshift half 16, beats 4, paced 1, channel 3. Commit read,
        F1 and table writes
-   * - stale, linked, profile (flops)
-     - 512 x 8
+      * - stale, linked, enable, profile (flops)
+     - 512 x 9
      - 2
-     - 2
-     - as today
+     - 2 for each of stale, linked and enable, 1 for profile
+     - commit and table reads. Stale: table set, drop clear. Linked: enable or
+       start set, drop clear. Enable and profile: table write
+   * - profile RAM
+     - 2 x 64 x 148
+     - 1
+     - 1
+     - one copy per port, read by the port's own commit, written by the profile
+       table and the apply refill
    * - profile ``B[39:24]`` copy (flops)
      - 2 x 64 x 16
      - 1 per port
      - 1
      - shared by the ports, written with the profile RAMs
 
-The late-queue links are written by holding entry (four entries and the cell being
-placed) instead of by channel, because at most five cells move in a cycle. The
-next-pointer array therefore has 17 write ports instead of 20. No two ports write
+The late-queue links are written by holding entry (six entries and the cell being
+placed) instead of by channel, because at most seven cells can move in a cycle. The
+next-pointer array therefore has 19 write ports instead of 20. No two ports write
 one entry in a cycle. The item registers and order bits hold about 3,000 flops a
 port. Against the eight stores of 512 x 105 bits that they replace, a port saves
 about 210 kbit of RAM, after the cell store, the due store, the wider ideal RAM
@@ -419,8 +470,17 @@ registered selection returns one cycle too late.
 Drops, table writes, stop and resynchronization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A flow write performed in ``w`` changes the flow RAM and profile number and sets
-``stale_q`` when the flow is linked. It also writes the formation arrays with the
+A flow is linked from the moment it has a cell in the scheduler or in formation
+until that cell is dropped with nothing to replace it. ``linked_q`` is set by the
+run start sequencer and by a flow write that enables a flow without a cell (in
+``w``, before its formation), and is cleared at the end of ``c`` by a drop whose
+flow is disabled, and by the flush. The drop finds the enable bit in the flop
+array with ``stale_q``, forwarded from a flow write performed in ``c``. A commit
+that chooses leaves the bit set, because a successor is formed. A flow write in
+``c + 1`` or later therefore finds the flow unlinked and places a first cell.
+
+A flow write performed in ``w`` changes the flow RAM, the enable bit and the
+profile number and sets ``stale_q`` when the flow is linked. It also writes the formation arrays with the
 restarted xorshift half (the seed advanced once, a zero seed counting as 1) and
 the new channel. A formation of that flow still in flight keeps neither its state
 write-back nor its array write of the xorshift half, as the state write-back is
@@ -430,8 +490,21 @@ counts, the queue is popped, and the commit of ``c + 1`` is blocked as after any
 commit. If the flow is still enabled the replacement is formed from the new
 entry with ``I = I_j`` and due ``D_j``, placed in ``c + 2`` on its new channel, and
 the select stage of ``c + 1`` uses the replacement item of the order stage of
-``c``. A write performed in the commit cycle itself is forwarded to the stale test
-and to the partial-product inputs.
+``c``. A write performed in the commit cycle itself is forwarded to the stale test,
+to the enable bit and to the partial-product inputs. The drop clears
+``stale_q[flow]`` at the end of ``c``, and this clear wins over a set by a write in
+``c``, whose entry the replacement already uses. A drop's clear of ``linked_q``
+likewise wins over any set of that flow in ``c``. Stale, linked and enable each
+have their own write enables, so the table write, the drop and the start
+sequencer never share a port of one field.
+
+The flow RAM has one read and one write port. The formation write-back in F2 has
+the write port first. A flow write is performed only in a cycle without an F2
+write, so ``w`` moves later and the register slave holds ``BVALID`` until then.
+F2 writes in at most two consecutive cycles (a successor and an enabled first
+cell), so the wait is short. The read port serves the commit, then the run start
+sequencer, then an enable's formation, then a software read, which waits for a
+cycle with none of these, as today.
 
 Run stop fires in cycle ``n``. A commit in ``n`` still takes place, and its
 formation runs to placement. From ``n + 1`` no commit takes place, so a selection
@@ -447,14 +520,21 @@ next cycle, so the select stage of ``LOAD`` can choose for ``LOAD + 1``.
 Due compares and long lags
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Dues and the run cycle are 48-bit two's-complement run cycles, negative only
-before ``n0``. Every compare is a signed compare of whole values, split into
-24-bit halves (high less, high equal, low less) ahead of the register. It is
-exact for all values between ``-2^20`` and ``2^47``, that is for any lag during the
-first 2^47 cycles (about 4.2 days) of a run. A formal property on the compare
-unit checks ``lt == ($signed(a) < $signed(b))`` and the eligibility bits against
-``$signed(due) <= $signed(now) + 3`` and ``+ 4`` for a free run cycle and free dues in
-that range, which covers lags beyond 2^31 cycles.
+Dues and the run cycle are 48-bit run cycles taken modulo 2^48, so a due beyond
+2^47 and a run cycle before ``n0`` are both plain 48-bit words. Every compare takes
+the sign of the 48-bit difference: ``a < b`` when bit 47 of ``a - b`` is set. This is
+exact whenever the two values are less than 2^47 cycles (about 4.2 days) apart,
+whatever their absolute values, so it holds across run cycle 2^47 and for every
+lag of a cell behind ``now`` up to that distance, including lags beyond 2^31
+cycles. The difference is split into 24-bit halves ahead of the register, with
+both high differences formed and one picked by the low borrow. The eligibility
+bits compare against the registers ``now + 3`` and ``now + 4``, which wrap with
+the run cycle.
+
+A formal property checks the compare function with free 50-bit signed values
+``A`` and ``B`` less than 2^47 apart: ``cycle_lt(A mod 2^48, B mod 2^48)`` equals
+``A < B``, and ``cycle_le`` likewise. The run cycle is free, so the proof covers
+lags beyond 2^31 cycles and the values on both sides of 2^47 and 2^48.
 
 Cases
 ~~~~~
@@ -505,7 +585,7 @@ Timing risks
 
 The select stage is the longest path: mover and late-head selection, offer
 selection, channel order from one-hot picks of order bits, the credit mask and a
-24-way record mux, about 20 gate levels. The commit stage's partial products sit
+26-way record mux, about 20 gate levels. The commit stage's partial products sit
 behind two 512-entry reads and a 64-entry mux. The order stage's successor
 compares sit behind the delta read. F1 carries a five-operand carry-save tree
 before a 72-bit carry chain, after RAM read data. These four paths are to be

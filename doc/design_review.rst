@@ -144,3 +144,118 @@ fix, and its state in the current build.
      - The scanner appends each channel's slot list to that channel's wheel queue in
        the cycle it reads the slot, with one next-pointer write per channel.
      - ``test_sched`` (unit)
+
+Flow scheduler pipeline
+-----------------------
+
+The pipelined flow scheduler of the design manual was reviewed before it was
+built, by a reviewer who had only the requirements, the transmit side of the
+interface specification and the scheduler section of the design manual. The
+reviewer worked the six cases of the requirement and five more through it. Rows
+P1 to P11 are the faults it showed. The fix is what the design manual and the
+specification now say. Where today's scheduler had the same fault, it was fixed
+the same way, and the last column names the test that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - P1
+     - Four constant-rate flows at gap 7.0 on one channel and three flow writes
+       that enable flows between their commits leave five cells in a four-entry
+       holding set, so one cell is lost and its flow stops.
+     - high
+     - A written bound of five cells at the end of a cycle, six entries, and an
+       assertion on a placement that finds no free entry. Today's scheduler had
+       four entries and now has six.
+     - ``test_sched`` (unit, enables between commits)
+   * - P2
+     - A flow disabled while its cell is queued, dropped in ``c`` and re-enabled by
+       a write in ``c + 1`` or ``c + 2`` finds its linked bit still set and gets
+       no cell for the rest of the run.
+     - high
+     - The linked bit means a cell in the scheduler or in formation. A drop whose
+       flow is disabled clears it at the end of ``c``, and the write that enables
+       a flow sets it. Today's scheduler clears it in the cycle after the drop,
+       forwarded to a write in that cycle.
+     - ``test_sched`` (unit, re-enable after a drop)
+   * - P3
+     - An enable written in the cycle before a drop is placed one cycle later
+       than the specification said, because a drop takes the formation slot as a
+       choice does.
+     - high
+     - The specification now places the first cell in ``w + 4`` when a cell was
+       chosen or dropped in ``w + 1``, and says that a replacement is formed in the
+       cycle after the drop and placed in the cycle after that. The reference
+       model and the unit bench's model follow it, as today's scheduler does.
+     - ``test_model`` (``test_enable_placed_after_choice_or_drop``)
+   * - P4
+     - The select stage of ``c + 1`` cannot tell whether the replacement of a drop
+       in ``c`` exists, because the enable bit is only in the flow RAM, so it picks
+       a phantom cell or delays a real one.
+     - medium
+     - The enable bit joins the stale, linked and profile flop array, read with
+       the stale bit in the commit cycle and forwarded from a write in that cycle.
+       The successor and replacement flags are registered at the end of ``c``.
+     - not built yet (pipelined scheduler)
+   * - P5
+     - A cell due just above run cycle 2^47 is taken for one due at ``-2^47`` and
+       leaves four cycles early, because dues were compared as signed whole
+       values.
+     - medium
+     - Every due compare takes the sign of the 48-bit difference, exact for any two
+       values less than 2^47 apart. Today's scheduler compared the same way as
+       the reviewed design and now uses the difference.
+     - ``make formal`` (``jtg_sched_compare``)
+   * - P6
+     - A placement and the migration walk appending to one fine range in a cycle
+       need two reads and two writes of a one-port copy, and two appends to one
+       slot in consecutive cycles lose one.
+     - medium
+     - Stated as today: a range opens for placement only after its migration, a
+       placement into the migrating block joins the walk, and the second of two
+       appends to one slot takes the first one's write data.
+     - ``test_sched`` (unit), ``test_sched_long`` (unit)
+   * - P7
+     - A flow write performed in the cycle of an F2 write-back takes the flow
+       RAM's only write port and loses the other flow's state write-back, and the
+       profile RAM was not listed with a read for each port.
+     - low
+     - The write-back has the port first and a flow write waits for a cycle
+       without one, with ``BVALID`` held, as today. The profile RAM has one copy
+       per port.
+     - ``test_top_cov_flow_write``
+   * - P8
+     - If the drop's stale clear came with the F2 write, a replacement committed
+       in ``c + 2`` would be dropped a second time.
+     - low
+     - The drop clears the stale bit at the end of ``c``, and the clear wins over a
+       set in ``c``. Stale, linked and enable have their own write enables.
+     - ``test_sched`` (unit)
+   * - P9
+     - While the refill of a popped queue's second is pending, a merge that tests
+       the second's valid bit takes the queue for one cell, writes the second and
+       loses the refill or the list.
+     - low
+     - Each queue keeps its size class (empty, one, two, three or more), and the
+       merge and move rows use it.
+     - not built yet (pipelined scheduler)
+   * - P10
+     - A pop and a move on a late queue holding one cell had no stated order, so
+       the moved cell could be lost.
+     - low
+     - Pop, then move, as for a wheel queue's pop and merge.
+     - not built yet (pipelined scheduler)
+   * - P11
+     - A commit that pops the last cell of a wheel queue while a merge brings a
+       list gives the order stage an empty item, so the list's head is chosen one
+       cycle late.
+     - low
+     - The wheel item is ``pop ? (two or more ? second : merge head) : (head valid
+       ? head : merge head)``.
+     - not built yet (pipelined scheduler)

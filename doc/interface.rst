@@ -404,10 +404,12 @@ A write to the entry of a flow whose cell is in the scheduler changes its
 configuration at once. When that cell reaches the choice it is dropped without a
 credit (port counter ``TX_DROPPED``). The drop takes the place of a choice, so no
 cell is chosen in that cycle or the next. If the flow is still enabled, its next
-cell is formed from the new configuration and its ideal time is the dropped
-cell's. Enabling a flow that has no cell in the scheduler places a first cell with
+cell is formed from the new configuration in the cycle after the drop and placed
+in the cycle after that, and its ideal time is the dropped cell's. Enabling a flow
+that has no cell in the scheduler places a first cell with
 ``I_0 = w + 2 + start offset``, where ``w`` is the cycle the write is performed. It is
-placed in cycle ``w + 3``, or ``w + 4`` when a cell was chosen in cycle ``w + 1``.
+placed in cycle ``w + 3``, or ``w + 4`` when a cell was chosen or dropped in cycle
+``w + 1``.
 Formations after cycle ``w`` use the new entry.
 
 Transmit timestamp

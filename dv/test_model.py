@@ -389,6 +389,23 @@ def test_flow_write_drops_cell():
     assert sent[:4] == [(0, 64, 0), (1, 64, 10), (100, 128, 22), (101, 128, 30)]
 
 
+@pytest.mark.parametrize("write,drop,first", [(20, False, 25), (17, False, 23), (22, True, 28)])
+def test_enable_placed_after_choice_or_drop(write, drop, first):
+    # flow 0 is chosen in 8, 18 and 28; with drop, flow 2's cell due 25 is stale and dropped in 23
+    emitter = make_emitter()
+    set_profile(emitter, 0, Profile(length=64, a=cycles(10)))
+    emitter.write_flow(0, FlowConfig(enable=True))
+    if drop:
+        emitter.write_flow(2, FlowConfig(enable=True, channel=1, start_offset=5))
+        emitter.schedule_flow_write(32 + 14, 2, FlowConfig(enable=False, channel=1))
+    emitter.schedule_start(0)
+    emitter.schedule_flow_write(32 + write, 1, FlowConfig(enable=True))
+    emitter.run_until(32 + 40)
+    assert [cycle - 32 for cycle, _ in emitter.dropped] == ([23] if drop else [])
+    # placed in write + 3, or write + 4 after a choice or drop in write + 1, and chosen there
+    assert accepts(emitter, 1)[0] == first
+
+
 def test_resync_reloads_counters():
     emitter = make_emitter(credit=4)
     set_profile(emitter, 0, Profile(length=64, a=cycles(4)))

@@ -255,6 +255,7 @@ class Emitter:
         self.resync_log = []
         self.violations = []
         self.pending_cells = []
+        self.pending_enables = []
 
     def _new_port(self) -> PortState:
         return PortState(
@@ -445,6 +446,7 @@ class Emitter:
                 self.running and not stopping and port.quiesce == "idle"
                 and (port.slot is None or presented_first)
             )
+            committed = False
             if may_choose:
                 candidates = [(offers[ch][1].due, ch) for ch in range(NUM_CHANNELS)
                               if offers[ch] is not None and port.credits[ch] > 0]
@@ -456,11 +458,17 @@ class Emitter:
                     else:
                         port.late[channel].popleft()
                     state = self.flows[cell.flow]
+                    committed = True
                     if cell.generation != state.generation:
                         self._drop(cell, cycle, run_cycle)
                     else:
                         self._choose(port, cell, cycle, run_cycle, remaining_at_choice if presenting is not None else 0)
                         chosen_now[port_index][channel] = 1
+
+            # an enabled first cell waits for a cycle without a choice or drop
+            for entry in [item for item in self.pending_enables if item[0] == cycle - 1 and item[1].port == port_index]:
+                self.pending_cells.append((run_cycle + PLACEMENT_DELAY + int(committed), entry[1]))
+                self.pending_enables.remove(entry)
 
         # credit counters for the next cycle
         for port_index, port in enumerate(self.ports):
@@ -538,7 +546,7 @@ class Emitter:
         if self.running and not had_cell and config.enable and self.n0 is not None:
             run_cycle = cycle - self.n0
             cell = self._form(flow, (run_cycle + 2 + (config.start_offset & 0x3FFFF)) << FRAC_BITS, run_cycle)
-            self._place(cell, run_cycle)
+            self.pending_enables.append((cycle, cell))
 
     def run_until(self, cycle: int) -> None:
         while self.cycle < cycle:
@@ -559,5 +567,6 @@ class Emitter:
             port.holding = [[] for _ in range(NUM_CHANNELS)]
             port.late = [deque() for _ in range(NUM_CHANNELS)]
         self.pending_cells = []
+        self.pending_enables = []
         for state in self.flows:
             state.in_scheduler = False
