@@ -4,7 +4,8 @@
 #   stages DIR (inner stages, which guide the equivalence check)
 # The file list holds +incdir+DIR lines and one source path a line. Libraries
 # are read in the order given: the first sets the units, macros' come last.
-# Writes DIR/TOP.v, DIR/cells.rpt, DIR/timing.rpt and DIR/summary.txt.
+# Writes DIR/TOP.v, DIR/cells.rpt, DIR/timing.rpt, DIR/endpoints.rpt (one line
+# for each of the worst 5,000 endpoints) and DIR/summary.txt.
 
 array set opt {defines {} params {} dont_use {} threads 1}
 array set opt $argv
@@ -53,6 +54,7 @@ file mkdir $opt(out)
 write_netlist $opt(out)/$opt(top).v
 report_cell_usage > $opt(out)/cells.rpt
 report_checks -path_count 20 > $opt(out)/timing.rpt
+report_checks -path_count 5000 -format end > $opt(out)/endpoints.rpt
 report_results > $opt(out)/results.rpt
 
 set cells [llength [get_cells *]]
