@@ -16,8 +16,11 @@ Timing and area
    * - 384 MHz not yet met by the flow scheduler
      - The choice, the formation lookups (profile number and stale bit of the
        chosen flow) and the 72-bit ideal-time add sit in single cycles. One
-       attempt flattened the choice compare. Registering the order of the queue
-       heads and carrying the lookups with each head are not done.
+       attempt flattened the choice compare. One port's scheduler alone misses
+       the clock by 1,933 ps with 188,245 cells (``make synth-sched``). The
+       pipelined scheduler of the design manual (registered queue heads, a
+       choice split over two cycles, one cell store per port, a split
+       formation) is not built yet.
    * - Scheduler storage is large
      - Each channel keeps its own store of cell fields (8 x ``FLOWS_PER_PORT`` x
        105 bits a port) so that any channel head can be chosen at once, and the
@@ -83,9 +86,16 @@ Verification
    * - Full-default runs use one window size
      - The eight-port, 512-flow tests run with ``WINDOW`` 64 only. Windows 32 and
        128 are tested with two and four ports.
-   * - No test reaches a cell delayed by more than 2^31 cycles
-     - The run cycle counter starts at zero and such a test would take seconds of
-       simulated time. The design compares 48-bit cycles throughout.
+   * - The builder's due test is an unsigned compare
+     - It compares the 48-bit due with the run cycle plus 3 as unsigned words.
+       Near run cycle 2^48 (about 8.5 days into a run) the limit wraps before
+       the due, and a cell due in the last cycles before the wrap is held back
+       until the counter comes round again. The scheduler's compares take the
+       sign of the modular difference and are proved by ``make formal``
+       (``jtg_sched_compare``), but no simulation reaches such lags.
+   * - Review rows P4, P9, P10 and P11 have no test
+     - They concern the registered queue heads and the split choice, which are
+       not built yet.
    * - Reset tests are not written
      - Reset in mid-traffic and an access in the first cycle after reset on every
        port are not tested. ``test_control`` checks the first cycle of the

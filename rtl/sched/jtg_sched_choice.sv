@@ -307,4 +307,7 @@ module jtg_sched_choice
   `JTG_ASSERT(WinnerOneHot, $onehot0(winner))
   `JTG_ASSERT(WinnerHasCredit, choose_o |-> |(winner & credit_ok_i))
 
+  // no cell is chosen ahead of its due by more than the choice lead, at any lag
+  `JTG_ASSERT(ChosenDueReached, choose_o |-> !cycle_lt(horizon, choice_word_o.due))
+
 endmodule

@@ -4,8 +4,8 @@ package jtg_sched_pkg;
 
   // scanner lookahead: slot t is read in run cycle t - ScanLead
   localparam int unsigned ScanLead = 6;
-  // at most one placement every two cycles, each leaving within six cycles
-  localparam int unsigned HoldingEntries = 4;
+  // at most five cells at the end of a cycle, one spare for the cell being placed
+  localparam int unsigned HoldingEntries = 6;
   localparam int unsigned RangeSlots = FineSlots / FineRanges;
   localparam int unsigned RangeSlotBits = $clog2(RangeSlots);
   localparam int unsigned RangeBits = $clog2(FineRanges);
@@ -96,17 +96,22 @@ package jtg_sched_pkg;
     return value;
   endfunction
 
-  // signed comparison of run cycles, which are negative before n0
-  function automatic logic cycle_le(cycle_t a, cycle_t b);
-    return $signed(a) <= $signed(b);
+  // Run cycles are compared by the sign of their modular difference, which is
+  // exact for any two values less than 2^47 apart, across 2^47 and 2^48 too.
+  function automatic logic cycle_lt(cycle_t a, cycle_t b);
+    cycle_t difference;
+    difference = a - b;
+    return difference[CycleBits-1];
   endfunction
 
-  function automatic logic cycle_lt(cycle_t a, cycle_t b);
-    return $signed(a) < $signed(b);
+  function automatic logic cycle_le(cycle_t a, cycle_t b);
+    return !cycle_lt(b, a);
   endfunction
 
   function automatic logic block_lt(block_t a, block_t b);
-    return $signed(a) < $signed(b);
+    block_t difference;
+    difference = a - b;
+    return difference[BlockBits-1];
   endfunction
 
 endpackage

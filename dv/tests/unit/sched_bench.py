@@ -138,7 +138,8 @@ class Model:
 
     def end(self, c, expected):
         """Table writes and enabling after the choice of cycle c."""
-        formed = expected is not None and (not expected[1] or self.flows[expected[0].flow].enable)
+        # a choice or a drop takes the formation slot, even a drop that forms nothing
+        formed = expected is not None
         waiting = []
         for index, c_write in self.enables:
             if c_write < c and expected is None and not formed:

@@ -226,3 +226,41 @@ async def test_ramp_limits(dut):
         expected = [ceil_ideal(ideal), ceil_ideal(ideal + first), ceil_ideal(ideal + first + int(second[index] * ONE))]
         assert dues == expected, (index, dues, expected)
     dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_enables_between_commits(dut):
+    """Flows at gap 7.0 on one channel with flows enabled between their commits fill five holding entries."""
+    bench = await setup(dut, {0: Profile(CONSTANT, 64, 7 * ONE), 1: Profile(CONSTANT, 64, 4000 * ONE)})
+    for index in range(4):
+        await bench.set_flow(Flow(index, channel=0, profile=0, offset=12 + 2 * index))
+    await bench.start(full_credit())
+    # five cells are in the holding set at the end of cycle 18
+    writes = [(10, 8), (13, 7)]
+    for flow, (cycle, offset) in enumerate(writes, start=8):
+        bench.actions[cycle].append(bench.write_live(Flow(flow, channel=0, profile=1, offset=offset)))
+    await bench.run(300)
+    firsts = {flow for _, flow, _, _ in bench.model.choices if flow >= 8}
+    assert firsts == set(range(8, 8 + len(writes))), sorted(firsts)
+    dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_reenable_after_drop(dut):
+    """Flows disabled while queued are enabled again one and two cycles after their cells are dropped."""
+    bench = await setup(dut, {0: Profile(CONSTANT, 64, 100 * ONE)})
+    await bench.set_flow(Flow(4, channel=1, offset=200))
+    await bench.set_flow(Flow(5, channel=2, offset=210))
+    await bench.start(full_credit())
+    bench.actions[250].append(bench.write_live(Flow(4, enable=False, channel=1)))
+    bench.actions[260].append(bench.write_live(Flow(5, enable=False, channel=2)))
+    # dropped in 298 and 308, enables performed in 299 and 310
+    bench.actions[298].append(bench.write_live(Flow(4, channel=1, offset=10, seq=50)))
+    bench.actions[309].append(bench.write_live(Flow(5, channel=2, offset=10, seq=60)))
+    await bench.run(700)
+    assert bench.drops_expected == []
+    for flow in (4, 5):
+        later = [due for c, index, due, _ in bench.model.choices if index == flow and c > 300]
+        assert len(later) >= 3, (flow, later)
+    assert dut.drops_o.value.to_unsigned() == 2
+    dut._log.info("checked %d choices", bench.checked)
