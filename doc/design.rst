@@ -37,7 +37,7 @@ Pipeline
      - Critical operation
    * - order
      - ``c - 2``
-          - ``lt[i][k]`` (due of item ``i`` below due of item ``k``) for the 26 items,
+     - ``lt[i][k]`` (due of item ``i`` below due of item ``k``) for the 26 items,
        and per item the eligibility bits ``due <= now + 3`` and ``due <= now + 4``
      - 48-bit compare of two registers, or a three-operand compare against the
        successor's due after the delta read
@@ -48,7 +48,7 @@ Pipeline
        the predicted credit flags
    * - commit
      - ``c``
-          - consume, pops, drop and replacement flags, stale and linked updates,
+     - consume, pops, drop and replacement flags, stale and linked updates,
        successor due, paced due, two 8x16 partial products of the random gap.
        RAM reads issued
      - 512-entry flop array reads, 64-entry profile mux, 8x16 multiply
@@ -94,7 +94,7 @@ the commit cycle, so they are never needed in an item.
    * - ``channel``
      - 3
      - holding entries only, implied by the queue otherwise
-      * - ``older``
+   * - ``older``
      - 6
      - holding entries only, placed before each other entry
 
@@ -152,7 +152,7 @@ while its refill is pending.
    * - merge into an empty queue
      - head and second from the slot word, due from the merge registers, tail
        from the slot word
-      * - merge into a queue with one cell
+   * - merge into a queue with one cell
      - second takes the list head, tail updated, no link write
    * - merge into a queue with two or more cells (refill pending included)
      - link write ``next[tail] = list head``, tail updated
@@ -276,7 +276,7 @@ stale, in which case it drops it.
    * - pops
      - the selection's source queue, or the holding entry for a same-cycle move.
        An assertion checks that the popped cell is the selected flow
-      * - stale
+   * - stale
      - ``stale_q[flow]`` read with the registered flow, or a flow write performed
        in ``c`` to that flow
    * - enabled
@@ -430,7 +430,7 @@ sequence are read once, for the committed flow.
    * - next pointers (flops)
      - 512 x 9
      - 2
-          - 19
+     - 19
      - refill and migration walk, 4 wheel, 8 merge and 7 move writes
    * - formation arrays (flops)
      - 512 x 41
@@ -438,7 +438,7 @@ sequence are read once, for the committed flow.
      - 2
      - delta 17, xorshift half 16, beats 4, paced 1, channel 3. Commit read,
        F1 and table writes
-      * - stale, linked, enable, profile (flops)
+   * - stale, linked, enable, profile (flops)
      - 512 x 9
      - 2
      - 2 for each of stale, linked and enable, 1 for profile

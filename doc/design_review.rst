@@ -173,7 +173,7 @@ the same way, and the last column names the test that covers it.
      - A written bound of five cells at the end of a cycle, six entries, and an
        assertion on a placement that finds no free entry. Today's scheduler had
        four entries and now has six.
-     - ``test_sched`` (unit, enables between commits)
+     - ``test_sched`` (unit, ``test_enables_between_commits``)
    * - P2
      - A flow disabled while its cell is queued, dropped in ``c`` and re-enabled by
        a write in ``c + 1`` or ``c + 2`` finds its linked bit still set and gets
@@ -183,7 +183,7 @@ the same way, and the last column names the test that covers it.
        flow is disabled clears it at the end of ``c``, and the write that enables
        a flow sets it. Today's scheduler clears it in the cycle after the drop,
        forwarded to a write in that cycle.
-     - ``test_sched`` (unit, re-enable after a drop)
+     - ``test_sched`` (unit, ``test_reenable_after_drop``)
    * - P3
      - An enable written in the cycle before a drop is placed one cycle later
        than the specification said, because a drop takes the formation slot as a
@@ -229,14 +229,15 @@ the same way, and the last column names the test that covers it.
      - The write-back has the port first and a flow write waits for a cycle
        without one, with ``BVALID`` held, as today. The profile RAM has one copy
        per port.
-     - ``test_top_cov_flow_write``
+     - ``test_sched`` (unit, ``test_reconfigure``, whose flow writes wait for
+       a write-back as the bench's model predicts), ``test_top_cov_flow_write``
    * - P8
      - If the drop's stale clear came with the F2 write, a replacement committed
        in ``c + 2`` would be dropped a second time.
      - low
      - The drop clears the stale bit at the end of ``c``, and the clear wins over a
        set in ``c``. Stale, linked and enable have their own write enables.
-     - ``test_sched`` (unit)
+     - ``test_sched`` (unit, ``test_reconfigure``)
    * - P9
      - While the refill of a popped queue's second is pending, a merge that tests
        the second's valid bit takes the queue for one cell, writes the second and
