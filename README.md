@@ -74,6 +74,7 @@ Everything runs from the repository root. Python packages are in
 | `make coverage` | the tests on Verilator with line, branch and cover-point coverage |
 | `make mutants MUTANT_UNITS="..."` | the RTL mutants of [dv/mutants.tsv](dv/mutants.tsv), deliberate test bugs applied to copies of `rtl/` |
 | `make synth` | synthesis of the default configuration, ASAP7 slow corner, 384 MHz |
+| `make synth-sched` | synthesis of one port's flow scheduler alone, same corner and clock, with the worst slack by unit |
 | `bash .ci/run` | the CI run: install, lint, test, elab, formal, coverage, mutants |
 
 The CI run gives Verilator the first parameter set of each test module and the
