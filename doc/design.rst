@@ -531,7 +531,7 @@ both high differences formed and one picked by the low borrow. The eligibility
 bits compare against the registers ``now + 3`` and ``now + 4``, which wrap with
 the run cycle.
 
-A formal property checks the compare function with free 50-bit signed values
+A formal property checks the compare functions with free 51-bit signed values
 ``A`` and ``B`` less than 2^47 apart: ``cycle_lt(A mod 2^48, B mod 2^48)`` equals
 ``A < B``, and ``cycle_le`` likewise. The run cycle is free, so the proof covers
 lags beyond 2^31 cycles and the values on both sides of 2^47 and 2^48.

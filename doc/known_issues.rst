@@ -17,7 +17,11 @@ Timing and area
      - The choice, the formation lookups (profile number and stale bit of the
        chosen flow) and the 72-bit ideal-time add sit in single cycles. One
        attempt flattened the choice compare. One port's scheduler alone misses
-       the clock by 1,933 ps with 188,245 cells (``make synth-sched``). The
+       the clock by 2,077 ps with 209,554 cells (``make synth-sched``), on a
+       path from the placement register through the holding set, the choice
+       and the chosen flow's profile number to the profile RAM's read address.
+       It missed by 1,933 ps with 188,245 cells before the holding set grew
+       from four entries to six. The
        pipelined scheduler of the design manual (registered queue heads, a
        choice split over two cycles, one cell store per port, a split
        formation) is not built yet.
