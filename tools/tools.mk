@@ -48,6 +48,10 @@ SYNTH_CMD = gatesyn $(TOOLS_DIR)/synth.tcl top $(or $(6),$(TOP)) filelist $(1) s
   libs '$(SYNTH_LIBS) $(if $(filter JTG_ASAP7_MACROS,$(4)),$(SYNTH_MACRO_LIBS))' \
   dont_use '$(SYNTH_DONT_USE)' defines '$(4)' params '$(patsubst -G%,%,$(5))'
 
+# worst slack by unit from the endpoint report that synth.tcl writes;
+# $(1): endpoints.rpt
+SYNTH_UNITS_CMD = $(PYTHON) $(TOOLS_DIR)/slack_by_unit.py $(1)
+
 # --- equivalence (netlist against RTL) ---------------------------------------
 # Proves the synthesis netlist equal to the RTL: writes the reference, the job
 # and runs the checker in $(2), with its inputs one folder below (in/), as the
