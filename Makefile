@@ -167,8 +167,8 @@ synth-sched:
 	  > $(BUILD)/synth-sched/synth.log 2>&1 || { tail -n 40 $(BUILD)/synth-sched/synth.log; exit 1; }; \
 	test -s $(BUILD)/synth-sched/summary.txt || { echo "synth-sched: no summary written"; exit 1; }; \
 	grep -E '^(cells|worst_slack_ps) ' $(BUILD)/synth-sched/summary.txt | sed 's/^/synth-sched: /'; \
-	$(PYTHON) $(ROOT)/scripts/slack_by_unit.py $(BUILD)/synth-sched/endpoints.rpt \
-	  > $(BUILD)/synth-sched/units.txt; cat $(BUILD)/synth-sched/units.txt; \
+	$(call SYNTH_UNITS_CMD,$(BUILD)/synth-sched/endpoints.rpt) > $(BUILD)/synth-sched/units.txt; \
+	cat $(BUILD)/synth-sched/units.txt; \
 	echo "synth-sched: reports in build/synth-sched/ (units.txt: worst slack by unit)"
 
 # The synthesis netlist against the RTL (run make synth first).
