@@ -70,7 +70,8 @@ when its commit cycle may choose.
 Queue heads
 ~~~~~~~~~~~
 
-Each wheel queue and each late queue keeps its first two cells in flops, the head and the second. Cells behind the second are linked through the next pointers. The
+Each wheel queue and each late queue keeps its first two cells in flops, the head
+and the second. Cells behind the second are linked through the next pointers. The
 holding set keeps six entries in flops. All fields the order and select stages
 use are in these registers. Formation fields that depend on the flow (next-due
 delta, xorshift half, profile number, beat count) are read from flop arrays in
@@ -192,7 +193,8 @@ for a commit in ``t + 2``, and compares every pair. The 26 items are:
 * the cell placed in cycle ``t`` (its record was registered in ``t - 1``),
 * the cell placed in ``t + 1`` (the successor or replacement of the commit of
   ``t - 1``, or an enabled flow's first cell),
-* the two cells that the commit of cycle ``t`` may place in ``t + 2``:   the successor with due ``D_j + delta_j`` and the replacement with due ``D_j``. When
+* the two cells that the commit of cycle ``t`` may place in ``t + 2``: the
+  successor with due ``D_j + delta_j`` and the replacement with due ``D_j``. When
   the formation slot of ``t`` serves an enable instead, the first of them is the
   enabled flow's first cell. Which of the two exists is known only at the end of
   ``t``: the successor when the commit chooses, the replacement when it drops a
@@ -358,8 +360,9 @@ reads them. A flow enabled by a write performed in ``w`` gets
 formation slot of ``w + 1`` and is placed in ``w + 3``. A commit in ``w + 1``,
 whether it chooses or drops, takes that slot, so the cell then uses the slot of
 ``w + 2`` and is placed in ``w + 4``, as the specification states. One formation
-slot a cycle means that at most one cell is placed in a cycle. At run start every enabled flow is formed and placed in the
-wheel in flow order, at least ``FLOWS_PER_PORT + 16`` cycles before it can be due.
+slot a cycle means that at most one cell is placed in a cycle. At run start every
+enabled flow is formed and placed in the wheel in flow order, at least
+``FLOWS_PER_PORT + 16`` cycles before it can be due.
 
 Offers and starvation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -480,9 +483,9 @@ that chooses leaves the bit set, because a successor is formed. A flow write in
 ``c + 1`` or later therefore finds the flow unlinked and places a first cell.
 
 A flow write performed in ``w`` changes the flow RAM, the enable bit and the
-profile number and sets ``stale_q`` when the flow is linked. It also writes the formation arrays with the
-restarted xorshift half (the seed advanced once, a zero seed counting as 1) and
-the new channel. A formation of that flow still in flight keeps neither its state
+profile number and sets ``stale_q`` when the flow is linked. It also writes the
+formation arrays with the restarted xorshift half (the seed advanced once, a zero
+seed counting as 1) and the new channel. A formation of that flow still in flight keeps neither its state
 write-back nor its array write of the xorshift half, as the state write-back is
 suppressed today, and the cell it places is stale. The cell in the scheduler keeps
 its due and position. When it is committed it is dropped: no consume, ``TX_DROPPED``
