@@ -91,6 +91,7 @@ Parameters are `NUM_PORTS` (2, 4, 8), `FLOWS_PER_PORT` (64 to 512) and `WINDOW`
 | Every recorded slip matches the model | slip table equal to the model on every flow of every top-level transmit test | `make test` |
 | Eight ports, back-to-back 64-byte cells, one cell in eight misdelivered, no overrun, no unclassified cell | met on the default configuration, with aligned bursts | `make test` (`test_top_rx_misdelivery`) |
 | Every latency equal to the model's to the 2^-16 ns unit, including across a step | met | `make test` (`test_top_latency`, `test_top_rx_classes`) |
+| A cell lagging its due by more than 2^31 cycles is still ordered and sent correctly | the scheduler's due compares proved exact for any two run cycles less than 2^47 apart, across 2^47 and 2^48 | `make formal` (`jtg_sched_compare`) |
 | RTL mutants killed by the named test | 24 of 29 killed, 2 waived as equivalent, 3 open (see known issues) | `make mutants` (22 kills), then the same script on the two rows whose tests were extended |
 | Snapshot copy within 4,096 cycles | about 180 cycles (2 ports, 256 flows) and 250 cycles (default), worst 2,126 at full load on one flow in the unit test | `make test` (`test_top_rx_snapshot`, `test_stats`) |
 
