@@ -16,8 +16,15 @@ Timing and area
    * - 384 MHz not yet met by the flow scheduler
      - The choice, the formation lookups (profile number and stale bit of the
        chosen flow) and the 72-bit ideal-time add sit in single cycles. One
-       attempt flattened the choice compare. Registering the order of the queue
-       heads and carrying the lookups with each head are not done.
+       attempt flattened the choice compare. One port's scheduler alone misses
+       the clock by 2,077 ps with 209,554 cells (``make synth-sched``), on a
+       path from the placement register through the holding set, the choice
+       and the chosen flow's profile number to the profile RAM's read address.
+       It missed by 1,933 ps with 188,245 cells before the holding set grew
+       from four entries to six. The
+       pipelined scheduler of the design manual (registered queue heads, a
+       choice split over two cycles, one cell store per port, a split
+       formation) is not built yet.
    * - Scheduler storage is large
      - Each channel keeps its own store of cell fields (8 x ``FLOWS_PER_PORT`` x
        105 bits a port) so that any channel head can be chosen at once, and the
@@ -160,9 +167,6 @@ Verification
        a sideband transfer for a quiescing port is covered by ``test_credit``
        only. The model takes a ``CREDIT_INIT`` write at once, so a top-level test
        would write it only while no run is active.
-   * - No test reaches a cell delayed by more than 2^31 cycles
-     - The run cycle counter starts at zero and such a test would take seconds of
-       simulated time. The design compares 48-bit cycles throughout.
    * - ``ERR.LATE_MERGE`` is never raised at the top level
      - Misdelivery beyond the limit, back to back from one and from three ports
        and in bursts of 4 to 64 cells, gave overruns or no error at all. Its mask,
@@ -183,6 +187,16 @@ Verification
      - Those configurations are not the first parameter set of any top-level
        module. The simulator runs them in ``test_top_rx_misdelivery``,
        ``test_top_rx_snapshot`` and ``test_top_reset``.
+   * - The builder's due test is an unsigned compare
+     - It compares the 48-bit due with the run cycle plus 3 as unsigned words.
+       Near run cycle 2^48 (about 8.5 days into a run) the limit wraps before
+       the due, and a cell due in the last cycles before the wrap is held back
+       until the counter comes round again. The scheduler's compares take the
+       sign of the modular difference and are proved by ``make formal``
+       (``jtg_sched_compare``), but no simulation reaches such lags.
+   * - Review rows P4, P9, P10 and P11 have no test
+     - They concern the registered queue heads and the split choice, which are
+       not built yet.
    * - The slow-path proof is bounded to 12 cycles
      - The bound does not reach a full stage, an overrun or the wrap of the
        order cycle. k-induction and abc pdr gave no full proof (Formal

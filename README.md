@@ -80,6 +80,7 @@ Everything runs from the repository root. Python packages are in
 | `make pnr PNR_UNIT=unit` | synthesis and layout of one unit at the smallest configuration, and its figures (see Layout) |
 | `make pnr-equiv PNR_UNIT=unit` | the routed netlist of that unit proved equal to its RTL (after `make pnr`) |
 | `make netlist-test` | the synthesis netlist of the whole top at the smallest configuration runs `BackToBack64` in the simulator from X |
+| `make synth-sched` | synthesis of one port's flow scheduler alone, same corner and clock, with the worst slack by unit |
 | `bash .ci/run` | the CI run: install, lint, test, elab, formal, coverage, mutants |
 
 `make test` alone runs every parameter set on both simulators. The CI run
@@ -151,6 +152,7 @@ issues).
 | Every recorded slip matches the model | slip table equal to the model on every flow of every top-level transmit test | `make test` |
 | Eight ports, back-to-back 64-byte cells, one cell in eight misdelivered, no overrun, no unclassified cell | met on the default configuration, with aligned bursts | `make test` (`test_top_rx_misdelivery`) |
 | Every latency equal to the model's to the 2^-16 ns unit, including across a step | met | `make test` (`test_top_latency`, `test_top_rx_classes`) |
+| A cell lagging its due by more than 2^31 cycles is still ordered and sent correctly | the scheduler's due compares proved exact for any two run cycles less than 2^47 apart, across 2^47 and 2^48 | `make formal` (`jtg_sched_compare`) |
 | Line and branch coverage at least 90%, every cover point of the test plan hit | 99.9% of lines, 99.2% of branches, 21 of 23 cover points, over 23 of 25 cases (the run did not finish, see known issues) | `make coverage` |
 | RTL mutants killed by the named test | 25 of 30 killed, 2 proved equivalent, 2 waived as equivalent, 1 open (see known issues) | `make mutants` (22 kills), then the same script on the two rows whose tests were extended and on `stats.02`, `verifier.01` and `primitives.03` |
 | Snapshot copy within 4,096 cycles | about 180 cycles (2 ports, 256 flows) and 250 cycles (default), worst 2,126 at full load on one flow in the unit test | `make test` (`test_top_rx_snapshot`, `test_stats`) |
