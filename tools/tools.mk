@@ -40,12 +40,16 @@ SYNTH_MACRO_LIBS := $(addprefix $(SYNTH_LIB_DIR)/, \
   fakeregfile_32x46.lib fakeregfile_64x64.lib fakeregfile_128x64.lib)
 # the platform's own list
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
-SYNTH_THREADS ?= $(NPROC)
-# $(1): file list, $(2): SDC, $(3): output folder, $(4): defines, $(5): -G words
-SYNTH_CMD = gatesyn $(TOOLS_DIR)/synth.tcl top $(TOP) filelist $(1) sdc $(2) \
+SYNTH_THREADS ?= 4
+# modules left as black boxes, for a run that times the rest of the design
+SYNTH_BLACKBOX ?=
+# $(1): file list, $(2): SDC, $(3): output folder, $(4): defines, $(5): -G words,
+# $(6): top (else TOP)
+SYNTH_CMD = gatesyn $(TOOLS_DIR)/synth.tcl top $(or $(6),$(TOP)) filelist $(1) sdc $(2) \
   out $(3) stages $(3)/stages reset rst_ni threads $(SYNTH_THREADS) \
   libs '$(SYNTH_LIBS) $(if $(filter JTG_ASAP7_MACROS,$(4)),$(SYNTH_MACRO_LIBS))' \
-  dont_use '$(SYNTH_DONT_USE)' defines '$(4)' params '$(patsubst -G%,%,$(5))'
+  dont_use '$(SYNTH_DONT_USE)' defines '$(4)' params '$(patsubst -G%,%,$(5))' \
+  blackbox '$(SYNTH_BLACKBOX)'
 
 # --- equivalence (netlist against RTL) ---------------------------------------
 # Proves the synthesis netlist equal to the RTL: writes the reference, the job
