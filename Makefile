@@ -61,7 +61,7 @@ PYTEST_OPTS = -o cache_dir=$(BUILD)/pytest_cache -rfE -v --show-capture=no \
   -n $(TEST_JOBS) --dist loadgroup
 PYTEST = $(PYTHON) -m pytest $(PYTEST_PATHS) $(PYTEST_OPTS)
 
-.PHONY: help lint elab test coverage synth equiv formal mutants tools clean
+.PHONY: help lint elab test coverage synth synth-unit equiv formal mutants tools clean
 
 help:
 	@echo "make lint      Verilator -Wall and slang on $(TOP), each configuration"
@@ -69,6 +69,7 @@ help:
 	@echo "make test      cocotb tests on both simulators (SIM=verilator, TESTS=test_x, SEED=n)"
 	@echo "make coverage  cocotb tests on Verilator with line and user coverage"
 	@echo "make synth     synthesis of the default $(TOP), ASAP7 slow corner, 384 MHz"
+	@echo "make synth-unit  synthesis of one unit as the top (UNIT=jtg_builder)"
 	@echo "make equiv     the synthesis netlist proved equal to the RTL"
 	@echo "make formal    SymbiYosys proofs in formal/ (table in the output, logs in build/formal/)"
 	@echo "make mutants   mutation runs, MUTANT_UNITS=\"unit ..\" (rows in dv/mutants.tsv)"
@@ -145,16 +146,29 @@ coverage:
 
 # The register-file macros are used in synthesis (JTG_ASAP7_MACROS).
 SYNTH_DEFINES ?= JTG_ASAP7_MACROS
+# $(1): top, $(2): folder, $(3): -G words
+synth_run = for lib in $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS); do test -f $$lib \
+	  || { echo "synth: no Liberty file $$lib (is FLOW_HOME set?)"; exit 1; }; done; \
+	rm -rf $(2); mkdir -p $(2); cd $(DESIGN_ROOT); \
+	$(call SYNTH_CMD,$(FILELIST),$(SDC),$(2),$(SYNTH_DEFINES),$(3),$(1)) \
+	  > $(2)/synth.log 2>&1 || { tail -n 40 $(2)/synth.log; exit 1; }; \
+	test -s $(2)/summary.txt || { echo "synth: no summary written"; exit 1; }; \
+	grep -Ev '^top ' $(2)/summary.txt | sed 's/^/synth: $(1): /'; \
+	echo "synth: $$(grep -c '^Warning' $(2)/synth.log || true) warnings in $(2)/synth.log"
+
+# With SYNTH_BLACKBOX="jtg_x .." those modules stay black boxes, and the
+# results go to build/synth-boxed/.
+SYNTH_DIR := $(BUILD)/synth$(if $(SYNTH_BLACKBOX),-boxed)
 synth:
-	@for lib in $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS); do test -f $$lib \
-	  || { echo "synth: no Liberty file $$lib (is FLOW_HOME set?)"; exit 1; }; done
-	@rm -rf $(BUILD)/synth; mkdir -p $(BUILD)/synth; cd $(DESIGN_ROOT); \
-	$(call SYNTH_CMD,$(FILELIST),$(SDC),$(BUILD)/synth,$(SYNTH_DEFINES),$(call gparams,$(DEFAULT_CONFIG))) \
-	  > $(BUILD)/synth/synth.log 2>&1 || { tail -n 40 $(BUILD)/synth/synth.log; exit 1; }; \
-	test -s $(BUILD)/synth/summary.txt || { echo "synth: no summary written"; exit 1; }; \
-	grep -E '^(cells|worst_slack_ps) ' $(BUILD)/synth/summary.txt | sed 's/^/synth: /'; \
-	echo "synth: $$(grep -c '^Warning' $(BUILD)/synth/synth.log || true) warnings in build/synth/synth.log"; \
-	echo "synth: reports in build/synth/"
+	@$(call synth_run,$(TOP),$(SYNTH_DIR),$(call gparams,$(DEFAULT_CONFIG)))
+
+# One unit (UNIT=jtg_builder) as the top, at its default parameters, which
+# are those of the default configuration. Same libraries and constraints, so
+# its ports are timed as if they were the chip's.
+UNIT ?=
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit: name the module, UNIT=jtg_x"; exit 1; }
+	@$(call synth_run,$(UNIT),$(BUILD)/synth-unit/$(UNIT),)
 
 # The synthesis netlist against the RTL (run make synth first).
 equiv:
