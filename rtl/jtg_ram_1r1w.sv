@@ -95,7 +95,6 @@ module jtg_ram_1r1w #(
     logic [RowBits-1:0] write_row;
     logic [BankBits-1:0] read_bank;
     logic [BankBits-1:0] write_bank;
-    logic [BankBits-1:0] read_bank_q;
 
     assign write_data_padded = TileWidth'(write_data_i);
 
@@ -110,15 +109,6 @@ module jtg_ram_1r1w #(
       assign write_bank = '0;
       assign read_row   = RowBits'(read_addr_i);
       assign write_row  = RowBits'(write_addr_i);
-    end
-
-    // the macro holds its output between reads, so only the select is kept
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        read_bank_q <= '0;
-      end else if (read_i) begin
-        read_bank_q <= read_bank;
-      end
     end
 
     // tiles
@@ -171,7 +161,23 @@ module jtg_ram_1r1w #(
     end
 
     // read mux
-    assign read_data_padded = bank_data[read_bank_q];
+    // The macro holds its output between reads, so only the select is kept.
+    // One bank is read directly, to avoid an index past the end of bank_data.
+    if (Banks > 1) begin : g_read_mux
+      logic [BankBits-1:0] read_bank_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          read_bank_q <= '0;
+        end else if (read_i) begin
+          read_bank_q <= read_bank;
+        end
+      end
+
+      assign read_data_padded = bank_data[read_bank_q];
+    end else begin : g_read_single
+      assign read_data_padded = bank_data[0];
+    end
     assign read_data_o = read_data_padded[WIDTH-1:0];
 
     if (TileWidth > WIDTH) begin : g_padding
