@@ -172,9 +172,12 @@ module jtg_builder
   logic                                               accept_valid_q;
   logic          [                 15:0]              accept_flow_q;
   tx_event_t                                          tx_event_q;
+  beat_index_t                                        new_beats;
   logic          [                  1:0]              plan_launch;
   plan_offset_t  [                  1:0]              plan_offset;
+  plan_offset_t  [                  1:0]              plan_offset_load;
   logic          [                  1:0][CycleHalf:0] plan_low;
+  logic          [                  1:0][CycleHalf:0] plan_low_load;
 
   assign accept = tx_valid_q && tx_tready_i;
   assign step   = accept && !last_q;
@@ -233,6 +236,7 @@ module jtg_builder
   assign due_reached_staged = due_within(staged_q.due, due_limit_q) || !running_i;
 
   assign new_header = header_bytes(desc_i.tag, desc_i.length, desc_i.seq, desc_i.channel);
+  assign new_beats = beat_index_t'((desc_i.length + cell_len_t'(BeatBytes - 1)) >> BeatShift);
 
   always_comb begin
     for (int unsigned j = 0; j < HeaderCheckBits; j++) begin
@@ -255,7 +259,7 @@ module jtg_builder
       staged_d.due = desc_i.due;
       staged_d.check = new_check;
       staged_d.seed = prbs_seed(desc_i.tag, desc_i.seq);
-      staged_d.beats = beat_index_t'((desc_i.length + cell_len_t'(BeatBytes - 1)) >> BeatShift);
+      staged_d.beats = new_beats;
       staged_d.slot = trailer_slot_t'((desc_i.length - cell_len_t'(TrailerBytes)) >> 2);
       staged_due_ok_d = due_reached_new;
     end else if (launch) begin
@@ -401,6 +405,9 @@ module jtg_builder
   // one per cycle. A staged cell that has not started is counted as if it
   // started when the port frees. Both outcomes of tready are summed and
   // tready picks one at the register, because it arrives late from the link.
+  // A load finds the slot empty, so the sums with and without a new cell
+  // are both formed and the load picks one, to keep the descriptor handshake
+  // off the adders.
   always_comb begin
     for (int unsigned ready = 0; ready < 2; ready++) begin
       plan_launch[ready] = staged_valid_q && staged_due_ok_q
@@ -411,12 +418,13 @@ module jtg_builder
       end else if (tx_valid_q && !(last_q && ready == 1)) begin
         plan_offset[ready] += plan_offset_t'(beats_q - beat_q - beat_index_t'(ready));
       end
-      if (load) begin
-        plan_offset[ready] += plan_offset_t'(staged_d.beats);
-      end else if (staged_valid_q && !plan_launch[ready]) begin
+      plan_offset_load[ready] = plan_offset[ready] + plan_offset_t'(new_beats);
+      if (staged_valid_q && !plan_launch[ready]) begin
         plan_offset[ready] += plan_offset_t'(staged_q.beats);
       end
       plan_low[ready] = {1'b0, run_cycle_i[CycleHalf-1:0]} + (CycleHalf + 1)'(plan_offset[ready]);
+      plan_low_load[ready] = {1'b0, run_cycle_i[CycleHalf-1:0]}
+          + (CycleHalf + 1)'(plan_offset_load[ready]);
     end
   end
 
@@ -443,7 +451,8 @@ module jtg_builder
       tx_event_q.length <= length_q;
       tx_event_q.dropped <= 1'b0;
       tx_event_q.credit_overflow <= 1'b0;
-      {planned_free_q.carry, planned_free_q.low} <= plan_low[tx_tready_i];
+      {planned_free_q.carry, planned_free_q.low} <= load ? plan_low_load[tx_tready_i]
+                                                          : plan_low[tx_tready_i];
       planned_free_q.high_plain <= run_cycle_i[CycleBits-1:CycleHalf];
       planned_free_q.high_carry <= run_cycle_i[CycleBits-1:CycleHalf] + 1'b1;
     end
