@@ -7,8 +7,8 @@
 # The file list holds +incdir+DIR lines and one source path a line. Libraries
 # are read in the order given: the first sets the units, macros' come last.
 # Writes DIR/TOP.v, DIR/cells.rpt, DIR/timing.rpt, DIR/timing_units.rpt (the
-# worst path of each unit), DIR/failing.rpt (one line for each endpoint that
-# misses), DIR/estimate.rpt and DIR/summary.txt.
+# worst path of each unit), DIR/failing.rpt (one line for each of the worst
+# 20,000 endpoints that miss), DIR/estimate.rpt and DIR/summary.txt.
 
 array set opt {defines {} params {} dont_use {} threads 1 blackbox {}}
 array set opt $argv
