@@ -17,14 +17,32 @@ Timing and area
      - The choice, the formation lookups (profile number and stale bit of the
        chosen flow) and the 72-bit ideal-time add sit in single cycles. One
        attempt flattened the choice compare. Registering the order of the queue
-       heads and carrying the lookups with each head are not done.
+       heads and carrying the lookups with each head are not done. Best figure
+       -1,932.6 ps by the timing report and -484 ps by the estimate
+       (``make synth-unit UNIT=jtg_sched``), -2,074.4 ps and -235 ps in the
+       whole design (``make synth``).
+   * - Builder and credit manager paths fail in the whole design
+     - The scheduler's descriptor valid and consume outputs come from its
+       choice without a register, so the builder's staged-slot load and
+       free-cycle sum and the credit counters miss with them (worst -916.9 ps
+       and -788.1 ps, ``make synth``). Alone, both units meet by the estimate.
+   * - Builder input ``tx_tready_i`` misses by the timing report
+     - ``make synth-unit UNIT=jtg_builder`` gives -63.3 ps from ``tx_tready_i``
+       to ``slip_q`` (+57.4 ps by the estimate). Synthesis shares the free-cycle
+       and slip adders behind the tready select. Registering both tready
+       outcomes of the free-cycle sum and selecting after the flops is not done.
+   * - Statistics sweep row misses by the timing report in the whole design
+     - ``make synth`` gives -99.1 ps from ``table_op_q`` to ``u_flow.sweep_row_q``
+       through an unbuffered fan-out. Alone the unit meets (152.8 ps and 2.1 ps
+       by the estimate, ``make synth-unit UNIT=jtg_stats``).
+   * - Checker margin in the whole design is small
+     - ``make synth`` gives 26.7 ps from the state RAM's bank select to
+       ``result_q``, under the longer aim that the scheduler's miss sets.
    * - Scheduler storage is large
      - Each channel keeps its own store of cell fields (8 x ``FLOWS_PER_PORT`` x
        105 bits a port) so that any channel head can be chosen at once, and the
        next pointers are flip-flops with many write ports. Synthesis of the
        default configuration is dominated by them.
-   * - ``make synth`` figures are not in the README
-     - The default configuration was not synthesized on this revision.
    * - ``make pnr`` is not wired
      - The place-and-route command exists in the tool include but has never been
        run.

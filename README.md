@@ -92,6 +92,52 @@ Parameters are `NUM_PORTS` (2, 4, 8), `FLOWS_PER_PORT` (64 to 512) and `WINDOW`
 | Every latency equal to the model's to the 2^-16 ns unit, including across a step | met | `make test` (`test_top_latency`, `test_top_rx_classes`) |
 | RTL mutants killed by the named test | 24 of 29 killed, 2 waived as equivalent, 3 open (see known issues) | `make mutants` (22 kills), then the same script on the two rows whose tests were extended |
 | Snapshot copy within 4,096 cycles | about 180 cycles (2 ports, 256 flows) and 250 cycles (default), worst 2,126 at full load on one flow in the unit test | `make test` (`test_top_rx_snapshot`, `test_stats`) |
+| 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | not met: the flow scheduler misses (see Synthesis below), every other unit meets by the synthesis estimate | `make synth`, `make synth-unit` |
+
+### Synthesis
+
+Synthesis maps the default configuration (8 ports, 512 flows a port, window
+64, register-file macros) to the ASAP7 slow corner at 2,604 ps with the
+constraints of `syn/jtg_top.sdc`. Two slack figures are reported. The timing
+report takes an ideal clock and wires by fan-out, before any repair. The
+estimate is the synthesis tool's model of the layout (wires, clock tree and
+port buffers), which it optimizes against, so a met unit shows a small
+positive estimate. `make synth-unit UNIT=x` synthesizes one unit as the top
+under the same constraints, so its ports get the chip's input and output
+budgets of 30 % of the cycle each.
+
+| Unit | Cells | Macros | Area (um2) | Slack, timing report (ps) | Slack, estimate (ps) | Worst path of the timing report | Slack in the whole design, timing report (ps), by `make synth` | Measured by |
+|---|---|---|---|---|---|---|---|---|
+| `jtg_sched` | 188,245 | 162 | 68,610 | -1,932.6 | -484.0 | `u_form.f2_word_q` to the profile RAM read address, 52 cells | -2,074.4 | `make synth-unit UNIT=jtg_sched` |
+| `jtg_builder` | 9,449 | 0 | 1,421 | -63.3 | 57.4 | input `tx_tready_i` to `slip_q`, 29 cells | -916.9 | `make synth-unit UNIT=jtg_builder` |
+| `jtg_verifier` | 12,277 | 0 | 1,832 | 454.6 | 75.3 | `in_cell_q` to `crc_q` | 431.9 | `make synth-unit UNIT=jtg_verifier` |
+| `jtg_timebase` | 3,744 | 0 | 691 | 315.3 | 458.8 | input `arm_i` to an event's `low_reached_q` | 297.8 | `make synth-unit UNIT=jtg_timebase` |
+| `jtg_credit` | 23,024 | 0 | 2,966 | 302.1 | 474.7 | input `port_idle_i` to a port's `drain_q` | -788.1 | `make synth-unit UNIT=jtg_credit` |
+| `jtg_control` | 39,747 | 0 | 5,414 | 982.4 | 646.3 | input `stats_table_rsp_i` to the table read data | 1,003.4 | `make synth-unit UNIT=jtg_control` |
+| `jtg_checker` | 8,912 | 14 | 4,849 | 142.0 | 155.9 | slow-path queue head to itself | 26.7 | `make synth-unit UNIT=jtg_checker` |
+| `jtg_slowpath` | 42,431 | 0 | 6,146 | 126.7 | 128.0 | stage read pointer to `move_record_q` | 468.4 | `make synth-unit UNIT=jtg_slowpath` |
+| `jtg_stats` | 42,760 | 56 | 21,741 | 152.8 | 2.1 | `table_op_q` to a flow-counter macro read enable | -99.1 | `make synth-unit UNIT=jtg_stats` |
+
+The builder's miss in the timing report is on a chip input, whose 30 %
+budget the estimate meets.
+
+The whole design is measured by `make synth`, which writes the worst path
+ending in each unit to `build/synth/summary.txt` and
+`build/synth/timing_units.rpt`, and the worst 20,000 failing endpoints to
+`build/synth/failing.rpt`.
+
+| Figure | Value | Measured by |
+|---|---|---|
+| Cells | 2,169,393, of which 277,807 flip-flops | `make synth` |
+| Macros | 1,856 (1,760 of 128x64, 96 of 64x64) | `make synth` |
+| Area | 803,481 um2 | `make synth` |
+| Worst slack, timing report | -2,074.4 ps, scheduler formation (`f2_word_q`) to the profile RAM read address | `make synth` |
+| Worst slack, estimate | -177.2 ps, inside the scheduler (the closing note of the synthesis log gives -235 ps) | `make synth` |
+| Failing endpoints outside the scheduler | builder (`staged_q`, `planned_free_q`, worst -916.9 ps) and credit manager (`count_q`, `ok_q`, `overflow_q`, worst -788.1 ps), all on paths that start in the scheduler and reach these units through its combinational descriptor and consume outputs | `make synth` |
+
+Because the scheduler misses by far, the synthesis tool aims at a longer
+period for the whole design, and other paths can then miss as well. The
+units are therefore also judged on their own, in the table above.
 
 ## Known issues
 
