@@ -30,7 +30,9 @@ Timing and area
      - ``make synth-unit UNIT=jtg_builder`` gives -63.3 ps from ``tx_tready_i``
        to ``slip_q`` (+57.4 ps by the estimate). Synthesis shares the free-cycle
        and slip adders behind the tready select. Registering both tready
-       outcomes of the free-cycle sum and selecting after the flops is not done.
+       outcomes of the free-cycle sum and selecting after the flops moved the
+       worst path to the stamp sum from ``time_ahead_i`` (-59.7 ps, whose inputs
+       are flops in the chip) and is not in this revision.
    * - Statistics sweep row misses by the timing report in the whole design
      - ``make synth`` gives -99.1 ps from ``table_op_q`` to ``u_flow.sweep_row_q``
        through an unbuffered fan-out. Alone the unit meets (152.8 ps and 2.1 ps
