@@ -168,7 +168,11 @@ module jtg_builder
   // scheduler and statistics reports
   cycle_t                                             slip_now;
   cycle_split_t                                       slip_q;
-  cycle_split_t                                       planned_free_q;
+  cycle_half_t                                        plan_high_plain_q;
+  cycle_half_t                                        plan_high_carry_q;
+  cycle_split_t                                       planned_free;
+  logic          [                  1:0][CycleHalf:0] plan_low_q;
+  logic                                               plan_ready_q;
   logic                                               accept_valid_q;
   logic          [                 15:0]              accept_flow_q;
   tx_event_t                                          tx_event_q;
@@ -403,11 +407,12 @@ module jtg_builder
   // The port is free for a new first beat once the beats still to be sent
   // in the next cycle have gone, which assumes the run cycle counts up by
   // one per cycle. A staged cell that has not started is counted as if it
-  // started when the port frees. Both outcomes of tready are summed and
-  // tready picks one at the register, because it arrives late from the link.
-  // A load finds the slot empty, so the sums with and without a new cell
-  // are both formed and the load picks one, to keep the descriptor handshake
-  // off the adders.
+  // started when the port frees.
+  // The low half is registered for both outcomes of tready, which arrives
+  // late from the link, and a registered tready picks one after the flops.
+  // A load finds the slot empty, so the sums with and without a new cell are
+  // both formed and the load picks one, to keep the descriptor handshake off
+  // the adders.
   always_comb begin
     for (int unsigned ready = 0; ready < 2; ready++) begin
       plan_launch[ready] = staged_valid_q && staged_due_ok_q
@@ -437,7 +442,10 @@ module jtg_builder
       accept_flow_q <= '0;
       slip_q <= '0;
       tx_event_q <= '0;
-      planned_free_q <= '0;
+      plan_high_plain_q <= '0;
+      plan_high_carry_q <= '0;
+      plan_low_q <= '0;
+      plan_ready_q <= 1'b0;
     end else begin
       accept_valid_q <= accept && first_q;
       if (accept && first_q) begin
@@ -451,10 +459,12 @@ module jtg_builder
       tx_event_q.length <= length_q;
       tx_event_q.dropped <= 1'b0;
       tx_event_q.credit_overflow <= 1'b0;
-      {planned_free_q.carry, planned_free_q.low} <= load ? plan_low_load[tx_tready_i]
-                                                          : plan_low[tx_tready_i];
-      planned_free_q.high_plain <= run_cycle_i[CycleBits-1:CycleHalf];
-      planned_free_q.high_carry <= run_cycle_i[CycleBits-1:CycleHalf] + 1'b1;
+      for (int unsigned ready = 0; ready < 2; ready++) begin
+        plan_low_q[ready] <= load ? plan_low_load[ready] : plan_low[ready];
+      end
+      plan_ready_q <= tx_tready_i;
+      plan_high_plain_q <= run_cycle_i[CycleBits-1:CycleHalf];
+      plan_high_carry_q <= run_cycle_i[CycleBits-1:CycleHalf] + 1'b1;
     end
   end
 
@@ -473,7 +483,13 @@ module jtg_builder
   end
 
   assign tx_event_o = tx_event_q;
-  assign planned_free_o = cycle_join(planned_free_q);
+  always_comb begin
+    {planned_free.carry, planned_free.low} = plan_low_q[plan_ready_q];
+    planned_free.high_plain = plan_high_plain_q;
+    planned_free.high_carry = plan_high_carry_q;
+  end
+
+  assign planned_free_o = cycle_join(planned_free);
 
   // stream rules
   `JTG_ASSERT_STATIC(PortInRange, PORT < MaxPorts)
