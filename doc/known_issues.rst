@@ -26,13 +26,12 @@ Timing and area
        choice without a register, so the builder's staged-slot load and
        free-cycle sum and the credit counters miss with them (worst -916.9 ps
        and -788.1 ps, ``make synth``). Alone, both units meet by the estimate.
-   * - Builder input ``tx_tready_i`` misses by the timing report
-     - ``make synth-unit UNIT=jtg_builder`` gives -63.3 ps from ``tx_tready_i``
-       to ``slip_q`` (+57.4 ps by the estimate). Synthesis shares the free-cycle
-       and slip adders behind the tready select. Registering both tready
-       outcomes of the free-cycle sum and selecting after the flops moved the
-       worst path to the stamp sum from ``time_ahead_i`` (-59.7 ps, whose inputs
-       are flops in the chip) and is not in this revision.
+   * - Builder stamp sum misses by the timing report at the unit's ports
+     - ``make synth-unit UNIT=jtg_builder`` gives -59.7 ps from ``time_ahead_i``
+       to ``stamp_time_q`` (+62.3 ps by the estimate) under the chip's 30 %
+       input budget. In the chip that input comes from flops of the time base.
+       The whole-design figures of the README were measured before the
+       builder's free-cycle tready select moved behind the flops.
    * - Statistics sweep row misses by the timing report in the whole design
      - ``make synth`` gives -99.1 ps from ``table_op_q`` to ``u_flow.sweep_row_q``
        through an unbuffered fan-out. Alone the unit meets (152.8 ps and 2.1 ps

@@ -109,7 +109,7 @@ budgets of 30 % of the cycle each.
 | Unit | Cells | Macros | Area (um2) | Slack, timing report (ps) | Slack, estimate (ps) | Worst path of the timing report | Slack in the whole design, timing report (ps), by `make synth` | Measured by |
 |---|---|---|---|---|---|---|---|---|
 | `jtg_sched` | 188,245 | 162 | 68,610 | -1,932.6 | -484.0 | `u_form.f2_word_q` to the profile RAM read address, 52 cells | -2,074.4 | `make synth-unit UNIT=jtg_sched` |
-| `jtg_builder` | 9,449 | 0 | 1,421 | -63.3 | 57.4 | input `tx_tready_i` to `slip_q`, 29 cells | -916.9 | `make synth-unit UNIT=jtg_builder` |
+| `jtg_builder` | 9,453 | 0 | 1,427 | -59.7 | 62.3 | input `time_ahead_i` to the stamp sum `stamp_time_q`, 38 cells | -916.9 | `make synth-unit UNIT=jtg_builder` |
 | `jtg_verifier` | 12,277 | 0 | 1,832 | 454.6 | 75.3 | `in_cell_q` to `crc_q` | 431.9 | `make synth-unit UNIT=jtg_verifier` |
 | `jtg_timebase` | 3,744 | 0 | 691 | 315.3 | 458.8 | input `arm_i` to an event's `low_reached_q` | 297.8 | `make synth-unit UNIT=jtg_timebase` |
 | `jtg_credit` | 23,024 | 0 | 2,966 | 302.1 | 474.7 | input `port_idle_i` to a port's `drain_q` | -788.1 | `make synth-unit UNIT=jtg_credit` |
@@ -118,8 +118,10 @@ budgets of 30 % of the cycle each.
 | `jtg_slowpath` | 42,431 | 0 | 6,146 | 126.7 | 128.0 | stage read pointer to `move_record_q` | 468.4 | `make synth-unit UNIT=jtg_slowpath` |
 | `jtg_stats` | 42,760 | 56 | 21,741 | 152.8 | 2.1 | `table_op_q` to a flow-counter macro read enable | -99.1 | `make synth-unit UNIT=jtg_stats` |
 
-The builder's miss in the timing report is on a chip input, whose 30 %
-budget the estimate meets.
+The builder's miss in the timing report is on an input that flops of the
+time base drive in the chip, so its 30 % budget is a unit-level artefact, and
+the estimate meets it. The builder's whole-design figure was measured before
+its tready select moved behind the flops.
 
 The whole design is measured by `make synth`, which writes the worst path
 ending in each unit to `build/synth/summary.txt` and
