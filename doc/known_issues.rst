@@ -17,21 +17,39 @@ Timing and area
      - The choice, the formation lookups (profile number and stale bit of the
        chosen flow) and the 72-bit ideal-time add sit in single cycles. One
        attempt flattened the choice compare. One port's scheduler alone misses
-       the clock by 2,077 ps with 209,554 cells (``make synth-sched``), on a
-       path from the placement register through the holding set, the choice
-       and the chosen flow's profile number to the profile RAM's read address.
-       It missed by 1,933 ps with 188,245 cells before the holding set grew
-       from four entries to six. The
-       pipelined scheduler of the design manual (registered queue heads, a
-       choice split over two cycles, one cell store per port, a split
-       formation) is not built yet.
+       the clock by 2,077 ps with 209,554 cells by the timing report
+       (``make synth-sched``), on a path from the placement register through
+       the holding set, the choice and the chosen flow's profile number to the
+       profile RAM's read address. It missed by 1,933 ps (-484 ps by the
+       synthesis estimate of the layout) with 188,245 cells before the holding
+       set grew from four entries to six. The whole design gives -2,074.4 ps
+       and -235 ps by the estimate (``make synth``). The pipelined scheduler of
+       the design manual (registered queue heads, a choice split over two
+       cycles, one cell store per port, a split formation) was reviewed but is
+       not built yet.
+   * - Builder and credit manager paths fail in the whole design
+     - The scheduler's descriptor valid and consume outputs come from its
+       choice without a register, so the builder's staged-slot load and
+       free-cycle sum and the credit counters miss with them (worst -916.9 ps
+       and -788.1 ps, ``make synth``). Alone, both units meet by the estimate.
+   * - Builder stamp sum misses by the timing report at the unit's ports
+     - ``make synth-unit UNIT=jtg_builder`` gives -59.7 ps from ``time_ahead_i``
+       to ``stamp_time_q`` (+62.3 ps by the estimate) under the chip's 30 %
+       input budget. In the chip that input comes from flops of the time base.
+       The whole-design figures of the README were measured before the
+       builder's free-cycle tready select moved behind the flops.
+   * - Statistics sweep row misses by the timing report in the whole design
+     - ``make synth`` gives -99.1 ps from ``table_op_q`` to ``u_flow.sweep_row_q``
+       through an unbuffered fan-out. Alone the unit meets (152.8 ps and 2.1 ps
+       by the estimate, ``make synth-unit UNIT=jtg_stats``).
+   * - Checker margin in the whole design is small
+     - ``make synth`` gives 26.7 ps from the state RAM's bank select to
+       ``result_q``, under the longer aim that the scheduler's miss sets.
    * - Scheduler storage is large
      - Each channel keeps its own store of cell fields (8 x ``FLOWS_PER_PORT`` x
        105 bits a port) so that any channel head can be chosen at once, and the
        next pointers are flip-flops with many write ports. Synthesis of the
        default configuration is dominated by them.
-   * - ``make synth`` figures are not in the README
-     - The default configuration was not synthesized on this revision.
    * - The block is laid out unit by unit
      - The smallest configuration synthesizes to 345,592 cells, far past the
        40,000 cells of one layout, so each unit is laid out alone with the

@@ -168,13 +168,20 @@ module jtg_builder
   // scheduler and statistics reports
   cycle_t                                             slip_now;
   cycle_split_t                                       slip_q;
-  cycle_split_t                                       planned_free_q;
+  cycle_half_t                                        plan_high_plain_q;
+  cycle_half_t                                        plan_high_carry_q;
+  cycle_split_t                                       planned_free;
+  logic          [                  1:0][CycleHalf:0] plan_low_q;
+  logic                                               plan_ready_q;
   logic                                               accept_valid_q;
   logic          [                 15:0]              accept_flow_q;
   tx_event_t                                          tx_event_q;
+  beat_index_t                                        new_beats;
   logic          [                  1:0]              plan_launch;
   plan_offset_t  [                  1:0]              plan_offset;
+  plan_offset_t  [                  1:0]              plan_offset_load;
   logic          [                  1:0][CycleHalf:0] plan_low;
+  logic          [                  1:0][CycleHalf:0] plan_low_load;
 
   assign accept = tx_valid_q && tx_tready_i;
   assign step   = accept && !last_q;
@@ -233,6 +240,7 @@ module jtg_builder
   assign due_reached_staged = due_within(staged_q.due, due_limit_q) || !running_i;
 
   assign new_header = header_bytes(desc_i.tag, desc_i.length, desc_i.seq, desc_i.channel);
+  assign new_beats = beat_index_t'((desc_i.length + cell_len_t'(BeatBytes - 1)) >> BeatShift);
 
   always_comb begin
     for (int unsigned j = 0; j < HeaderCheckBits; j++) begin
@@ -255,7 +263,7 @@ module jtg_builder
       staged_d.due = desc_i.due;
       staged_d.check = new_check;
       staged_d.seed = prbs_seed(desc_i.tag, desc_i.seq);
-      staged_d.beats = beat_index_t'((desc_i.length + cell_len_t'(BeatBytes - 1)) >> BeatShift);
+      staged_d.beats = new_beats;
       staged_d.slot = trailer_slot_t'((desc_i.length - cell_len_t'(TrailerBytes)) >> 2);
       staged_due_ok_d = due_reached_new;
     end else if (launch) begin
@@ -399,8 +407,12 @@ module jtg_builder
   // The port is free for a new first beat once the beats still to be sent
   // in the next cycle have gone, which assumes the run cycle counts up by
   // one per cycle. A staged cell that has not started is counted as if it
-  // started when the port frees. Both outcomes of tready are summed and
-  // tready picks one at the register, because it arrives late from the link.
+  // started when the port frees.
+  // The low half is registered for both outcomes of tready, which arrives
+  // late from the link, and a registered tready picks one after the flops.
+  // A load finds the slot empty, so the sums with and without a new cell are
+  // both formed and the load picks one, to keep the descriptor handshake off
+  // the adders.
   always_comb begin
     for (int unsigned ready = 0; ready < 2; ready++) begin
       plan_launch[ready] = staged_valid_q && staged_due_ok_q
@@ -411,12 +423,13 @@ module jtg_builder
       end else if (tx_valid_q && !(last_q && ready == 1)) begin
         plan_offset[ready] += plan_offset_t'(beats_q - beat_q - beat_index_t'(ready));
       end
-      if (load) begin
-        plan_offset[ready] += plan_offset_t'(staged_d.beats);
-      end else if (staged_valid_q && !plan_launch[ready]) begin
+      plan_offset_load[ready] = plan_offset[ready] + plan_offset_t'(new_beats);
+      if (staged_valid_q && !plan_launch[ready]) begin
         plan_offset[ready] += plan_offset_t'(staged_q.beats);
       end
       plan_low[ready] = {1'b0, run_cycle_i[CycleHalf-1:0]} + (CycleHalf + 1)'(plan_offset[ready]);
+      plan_low_load[ready] = {1'b0, run_cycle_i[CycleHalf-1:0]}
+          + (CycleHalf + 1)'(plan_offset_load[ready]);
     end
   end
 
@@ -429,7 +442,10 @@ module jtg_builder
       accept_flow_q <= '0;
       slip_q <= '0;
       tx_event_q <= '0;
-      planned_free_q <= '0;
+      plan_high_plain_q <= '0;
+      plan_high_carry_q <= '0;
+      plan_low_q <= '0;
+      plan_ready_q <= 1'b0;
     end else begin
       accept_valid_q <= accept && first_q;
       if (accept && first_q) begin
@@ -443,9 +459,12 @@ module jtg_builder
       tx_event_q.length <= length_q;
       tx_event_q.dropped <= 1'b0;
       tx_event_q.credit_overflow <= 1'b0;
-      {planned_free_q.carry, planned_free_q.low} <= plan_low[tx_tready_i];
-      planned_free_q.high_plain <= run_cycle_i[CycleBits-1:CycleHalf];
-      planned_free_q.high_carry <= run_cycle_i[CycleBits-1:CycleHalf] + 1'b1;
+      for (int unsigned ready = 0; ready < 2; ready++) begin
+        plan_low_q[ready] <= load ? plan_low_load[ready] : plan_low[ready];
+      end
+      plan_ready_q <= tx_tready_i;
+      plan_high_plain_q <= run_cycle_i[CycleBits-1:CycleHalf];
+      plan_high_carry_q <= run_cycle_i[CycleBits-1:CycleHalf] + 1'b1;
     end
   end
 
@@ -464,7 +483,13 @@ module jtg_builder
   end
 
   assign tx_event_o = tx_event_q;
-  assign planned_free_o = cycle_join(planned_free_q);
+  always_comb begin
+    {planned_free.carry, planned_free.low} = plan_low_q[plan_ready_q];
+    planned_free.high_plain = plan_high_plain_q;
+    planned_free.high_carry = plan_high_carry_q;
+  end
+
+  assign planned_free_o = cycle_join(planned_free);
 
   // stream rules
   `JTG_ASSERT_STATIC(PortInRange, PORT < MaxPorts)
