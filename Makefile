@@ -186,19 +186,9 @@ synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: name the module, UNIT=jtg_x"; exit 1; }
 	@$(call synth_run,$(UNIT),$(BUILD)/synth-unit/$(UNIT),)
 
-# One port's flow scheduler alone, at its default parameters, in build/synth-sched/.
-SCHED_TOP := jtg_sched
+# One port's flow scheduler alone, as synth-unit does it.
 synth-sched:
-	@for lib in $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS); do test -f $$lib \
-	  || { echo "synth-sched: no Liberty file $$lib (is FLOW_HOME set?)"; exit 1; }; done
-	@rm -rf $(BUILD)/synth-sched; mkdir -p $(BUILD)/synth-sched; cd $(DESIGN_ROOT); \
-	$(call SYNTH_CMD,$(FILELIST),$(SDC),$(BUILD)/synth-sched,$(SYNTH_DEFINES),,$(SCHED_TOP)) \
-	  > $(BUILD)/synth-sched/synth.log 2>&1 || { tail -n 40 $(BUILD)/synth-sched/synth.log; exit 1; }; \
-	test -s $(BUILD)/synth-sched/summary.txt || { echo "synth-sched: no summary written"; exit 1; }; \
-	grep -E '^(cells|worst_slack_ps) ' $(BUILD)/synth-sched/summary.txt | sed 's/^/synth-sched: /'; \
-	$(call SYNTH_UNITS_CMD,$(BUILD)/synth-sched/endpoints.rpt) > $(BUILD)/synth-sched/units.txt; \
-	cat $(BUILD)/synth-sched/units.txt; \
-	echo "synth-sched: reports in build/synth-sched/ (units.txt: worst slack by unit)"
+	@$(MAKE) --no-print-directory synth-unit UNIT=jtg_sched
 
 # The synthesis netlist against the RTL (run make synth first).
 equiv:
