@@ -7,9 +7,8 @@
 # The file list holds +incdir+DIR lines and one source path a line. Libraries
 # are read in the order given: the first sets the units, macros' come last.
 # Writes DIR/TOP.v, DIR/cells.rpt, DIR/timing.rpt, DIR/timing_units.rpt (the
-# worst path of each unit), DIR/endpoints.rpt (one line for each of the worst
-# 5,000 endpoints), DIR/failing.rpt (one line for each of the worst 20,000
-# endpoints that miss), DIR/estimate.rpt and DIR/summary.txt.
+# worst path of each unit), DIR/failing.rpt (one line for each of the worst
+# 20,000 endpoints that miss), DIR/estimate.rpt and DIR/summary.txt.
 
 array set opt {defines {} params {} dont_use {} threads 1 blackbox {}}
 array set opt $argv
@@ -59,7 +58,6 @@ file mkdir $opt(out)
 write_netlist $opt(out)/$opt(top).v
 report_cell_usage > $opt(out)/cells.rpt
 report_checks -path_count 20 > $opt(out)/timing.rpt
-report_checks -path_count 5000 -format end > $opt(out)/endpoints.rpt
 report_results > $opt(out)/results.rpt
 report_checks -path_count 20000 -slack_max 0 -format end > $opt(out)/failing.rpt
 

@@ -51,10 +51,6 @@ SYNTH_CMD = gatesyn $(TOOLS_DIR)/synth.tcl top $(or $(6),$(TOP)) filelist $(1) s
   dont_use '$(SYNTH_DONT_USE)' defines '$(4)' params '$(patsubst -G%,%,$(5))' \
   blackbox '$(SYNTH_BLACKBOX)'
 
-# worst slack by unit from the endpoint report that synth.tcl writes;
-# $(1): endpoints.rpt
-SYNTH_UNITS_CMD = $(PYTHON) $(TOOLS_DIR)/slack_by_unit.py $(1)
-
 # --- equivalence (netlist against RTL) ---------------------------------------
 # Proves the synthesis netlist equal to the RTL: writes the reference, the job
 # and runs the checker in $(2), with its inputs one folder below (in/), as the
