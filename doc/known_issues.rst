@@ -82,19 +82,6 @@ Timing and area
        one. The
        faults gather in vertical bands beside the macros, where the wheel's
        wide buses reach their pins.
-   * - The netlist test has not passed
-     - The simulator runs the netlist of the top (345,592 cells) under cocotb
-       at about 7 ns of simulated time a second (under two cycles), against
-       about 75 cycles a second without cocotb, so ``make netlist-test`` runs
-       one test (``BackToBack64``) with a two-hour limit. Its one run took 57
-       minutes and failed on the bytes of every cell. The bench read a whole
-       ``tx_tdata_o`` or ``tx_tkeep_o`` vector as zero whenever the idle
-       port's lanes were unknown. No accept-cycle mismatch was among the
-       mismatches logged, and the check of the control outputs after reset
-       reported through the same capped list, so that run does not show
-       whether they were known. The bench now reads unknown bits as zero one
-       by one and reports unknown control outputs on their own, and the test
-       has not been run again since.
    * - Builder ``idle_o`` is not a flop output
      - It depends on ``tx_tready_i`` through one gate so that a resynchronization
        leaves phase ``STOP`` in the accept cycle of the last beat.

@@ -140,8 +140,8 @@ The synthesis netlist of the whole top at the smallest configuration is run
 by `make netlist-test` in the simulator, in four states from X, with the PDK's
 cell models, on the top-level test `BackToBack64`. Every top-level test
 checks in a four-state run that the control outputs (every valid, ready and
-`irq_o`) are known from reset on. This test has not passed yet (see the known
-issues).
+`irq_o`) are known from reset on. The netlist passes it, control outputs
+included, in about 16 minutes.
 
 ## Measured results
 
@@ -172,7 +172,7 @@ budgets of 30 % of the cycle each.
 
 | Unit | Cells | Macros | Area (um2) | Slack, timing report (ps) | Slack, estimate (ps) | Worst path of the timing report | Slack in the whole design, timing report (ps), by `make synth` | Measured by |
 |---|---|---|---|---|---|---|---|---|
-| `jtg_sched` | 188,245 | 162 | 68,610 | -1,932.6 | -484.0 | `u_form.f2_word_q` to the profile RAM read address, 52 cells | -2,074.4 | `make synth-unit UNIT=jtg_sched` |
+| `jtg_sched` | 209,554 | 162 | 70,823 | -2,077.5 | -452.6 | `u_form.f2_word_q` through the holding set and the choice to the profile RAM read address, 51 cells | -2,074.4 | `make synth-unit UNIT=jtg_sched` |
 | `jtg_builder` | 9,453 | 0 | 1,427 | -59.7 | 62.3 | input `time_ahead_i` to the stamp sum `stamp_time_q`, 38 cells | -916.9 | `make synth-unit UNIT=jtg_builder` |
 | `jtg_verifier` | 12,277 | 0 | 1,832 | 454.6 | 75.3 | `in_cell_q` to `crc_q` | 431.9 | `make synth-unit UNIT=jtg_verifier` |
 | `jtg_timebase` | 3,744 | 0 | 691 | 315.3 | 458.8 | input `arm_i` to an event's `low_reached_q` | 297.8 | `make synth-unit UNIT=jtg_timebase` |
