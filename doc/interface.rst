@@ -623,8 +623,10 @@ port counter exactly as they are once every cell whose first beat was accepted
 before ``p`` has been counted and no later one. ``SNAP_BUSY`` is set from ``p`` until
 the copy is complete, at least 64 and at most 4,096 cycles later, and
 ``ERR.SNAP_DONE`` is then set.
-A snapshot firing while ``SNAP_BUSY`` is set is refused with ``ERR.SNAP_REFUSED`` and
-the copy in progress continues. Snapshot tables are read through the indirect path.
+A snapshot firing while ``SNAP_BUSY`` or ``CLEAR_BUSY`` is set is refused with
+``ERR.SNAP_REFUSED``, and the copy or clear in progress continues. Beyond the
+misdelivery limit, a cell applied as ``LATE_MERGE`` after its flow has been copied
+is missing from the snapshot, although its first beat was accepted before ``p``. Snapshot tables are read through the indirect path.
 
 Register map
 ------------

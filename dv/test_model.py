@@ -771,3 +771,12 @@ def test_closed_loop_every_class_and_conservation():
         in_order = stats.cells - stats.duplicated - stats.reordered - stats.beyond
         not_arrived = (initial + sent - state.next) & 0xFFFF_FFFF
         assert sent == in_order + stats.reordered + stats.lost + state.open_bits(window) + not_arrived
+
+
+def test_snapshot_refused_while_busy():
+    analyzer = Analyzer(2, 16, 64, TimeBase())
+    assert analyzer.snapshot_taken(snapshot_busy=False, clear_busy=False)
+    assert analyzer.errors == 0
+    assert not analyzer.snapshot_taken(snapshot_busy=False, clear_busy=True)
+    assert analyzer.errors == 1 << 4
+    assert not analyzer.snapshot_taken(snapshot_busy=True, clear_busy=False)

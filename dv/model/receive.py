@@ -37,6 +37,7 @@ DUPLICATE = "duplicate"
 BEYOND = "beyond"
 CLASS_COUNTER = {IN_ORDER: RX_IN_ORDER, REORDERED: RX_REORDERED, DUPLICATE: RX_DUPLICATE, BEYOND: RX_BEYOND}
 
+ERR_SNAP_REFUSED = 4
 ERR_TABLE = 6
 ERR_HEADER = 7
 ERR_FRAMING = 8
@@ -310,6 +311,17 @@ class Analyzer:
         self.counters = [[0] * NUM_PORT_COUNTERS for _ in range(self.num_ports)]
         return True
 
+    def snapshot_taken(self, snapshot_busy: bool, clear_busy: bool) -> bool:
+        """Whether a snapshot firing now starts a copy.
+
+        A snapshot while another is busy or while a clear is busy is refused
+        and sets ERR.SNAP_REFUSED.
+        """
+        if snapshot_busy or clear_busy:
+            self.errors |= 1 << ERR_SNAP_REFUSED
+            return False
+        return True
+
     def overruns(self, bank: int, applied: int) -> int:
         """OVERRUN of a bank beyond the misdelivery limit, given how many of its cells it applied.
 
@@ -342,7 +354,11 @@ class Analyzer:
                     self.counters[port][CREDIT_OVERFLOW] += 1
 
     def snapshot(self, arrivals, cycle: int, emitter=None) -> "Analyzer":
-        """Counters as a snapshot firing in cycle holds them."""
+        """Counters as a snapshot firing in cycle holds them.
+
+        This is exact within the misdelivery limit only. Beyond it, a LATE_MERGE
+        record applied after its flow was copied is missing from the snapshot.
+        """
         frozen = Analyzer(self.num_ports, self.flows_per_port, self.window, self.timebase)
         frozen.rx_corr = list(self.rx_corr)
         frozen.hist_base = list(self.hist_base)

@@ -26,6 +26,7 @@ module jtg_stats
     input  logic                             clear_i,
     output logic                             clear_busy_o,
     output logic                             clear_refused_o,
+    input  logic                             clear_others_busy_i,
     input  logic                             snap_others_busy_i,
     output logic                             snap_busy_o,
     output logic                             snap_copying_o,
@@ -73,7 +74,10 @@ module jtg_stats
   assign rx_flags = rx_flags_t'(rx_event_i);
 
   // snapshot boundary
-  assign snap_accept = events_i.snapshot && !snap_busy_q && !snap_others_busy_i;
+  // A snapshot is refused while any bank clears, because a wipe step cannot be
+  // placed on one side of the boundary while updates from before it are in flight.
+  assign snap_accept = events_i.snapshot && !snap_busy_q && !snap_others_busy_i &&
+      !clear_others_busy_i;
   assign bound_reached = (busy_cycles_q >= BusyCountBits'(SettleCycles));
   assign update_post = snap_busy_q && (update_i.arrival_cycle >= boundary_q);
   assign rx_any = rx_flags.received || rx_flags.header_error || rx_flags.framing_error ||
@@ -108,7 +112,7 @@ module jtg_stats
       clear_refused_q <= 1'b0;
     end else begin
       snap_done_q     <= copy_complete;
-      snap_refused_q  <= events_i.snapshot && (snap_busy_q || snap_others_busy_i);
+      snap_refused_q  <= events_i.snapshot && !snap_accept;
       clear_refused_q <= clear_i && !clear_accept;
       tx_pending_q    <= snap_accept;
       if (snap_accept) begin
@@ -389,6 +393,7 @@ module jtg_stats
   `JTG_ASSERT(InitWithinSweep, init_busy |-> time_i.cycle < cycle_t'(InitCycles))
   `JTG_ASSERT(DoneAfterBusy, snap_done_q |-> !snap_busy_q)
   `JTG_ASSERT(NoClearDuringCopy, clear_accept |-> !snap_busy_q && !flow_snap_busy)
+  `JTG_ASSERT(NoCopyDuringClear, snap_accept |-> !clear_busy_o)
   `JTG_ASSERT_KNOWN(EventsKnown, {events_i.snapshot, clear_i, table_req_i.valid})
 
 endmodule

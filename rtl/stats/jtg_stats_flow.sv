@@ -142,7 +142,7 @@ module jtg_stats_flow
     op0.valid = update_valid_i || wipe_active_q;
     op0.kind = update_valid_i ? OpUpdate : (wipe_init_q ? OpInit : OpClear);
     {op0.row, op0.bank} = update_valid_i ? update_flow_i : wipe_flow_q;
-    op0.post = update_valid_i ? update_post_i : (!wipe_init_q && (sweep_state_q != SweepIdle));
+    op0.post = update_valid_i && update_post_i;
     op0.copy = op0.valid && op0.post && (flow_epoch_q[{op0.row, op0.bank}] != epoch_q);
   end
 
@@ -524,6 +524,7 @@ module jtg_stats_flow
   `JTG_ASSERT(EpochsAgreeWhenIdle,
               sweep_state_q == SweepIdle |-> flow_epoch_q == {FLOWS_PER_PORT{epoch_q}})
   `JTG_ASSERT(InitBeforeTraffic, update_valid_i |-> !wipe_init_q)
+  `JTG_ASSERT(NoClearDuringSnapshot, wipe_active_q && !wipe_init_q |-> sweep_state_q == SweepIdle)
   `JTG_ASSERT(TableReadIdleDuringInit, table_valid_i |-> !init_busy_o)
   `JTG_ASSERT(SweepRowsKnown, sweep_state_q == SweepRun |-> !$isunknown(sweep_row_q))
   `JTG_ASSERT_KNOWN(UpdateKnown, update_valid_i)

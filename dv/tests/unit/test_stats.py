@@ -184,6 +184,7 @@ class Bench:
         dut.hist_shift_i.value = hist_shift
         dut.clear_i.value = 0
         dut.snap_others_busy_i.value = 0
+        dut.clear_others_busy_i.value = 0
         self.clear_refused = dut.clear_refused_o
         dut.table_req_i.value = 0
         # no rising edge before the inputs above are in place
@@ -262,8 +263,9 @@ class Bench:
         # the snapshot copy of the models is taken before the events of cycle p
         snapshot = self.snapshot_request
         self.snapshot_request = False
+        dut.clear_others_busy_i.value = int(self.clear_busy)
         if snapshot:
-            if self.busy:
+            if self.busy or self.clear_busy:
                 self.refusals_expected += 1
             else:
                 self.busy = True
@@ -556,6 +558,44 @@ async def test_clear_during_snapshot(dut):
     bench.compare(bench.snap, await bench.read_tables(True), "last snapshot")
     await bench.drain()
     bench.compare(bench.live, await bench.read_tables(False), "live")
+
+
+@cocotb.test()
+async def test_snapshot_during_clear(dut):
+    """A snapshot while CLEAR_BUSY is set is refused and leaves the last copy, one after the clear is taken."""
+    bench = await start(dut, hist_base=1500, hist_shift=4)
+    bench.traffic = dict(duty=0.6, events=0.5)
+    await bench.run(700)
+    await bench.snapshot()
+    await bench.wait_snapshot()
+    await bench.drain()
+    bench.clear_request = True
+    await bench.step()
+    assert bench.clear_busy
+
+    # snapshots in the first cycle of the clear and then every 97 cycles of it
+    fired = 0
+    while bench.clear_busy:
+        fired += 1
+        await bench.snapshot()
+        assert not bench.busy, f"a snapshot was taken with a clear in progress in cycle {bench.cycle - 1}"
+        for _ in range(97):
+            if not bench.clear_busy:
+                break
+            await bench.step()
+    assert bench.refusals_seen == bench.refusals_expected == fired
+    bench.compare(bench.snap, await bench.read_tables(True), "snapshot after refusals")
+
+    # the first snapshot after the clear is taken
+    bench.traffic = dict(duty=0.6, events=0.5)
+    await bench.run(300)
+    await bench.snapshot()
+    assert bench.busy
+    await bench.wait_snapshot()
+    await bench.drain()
+    assert bench.refusals_seen == bench.refusals_expected == fired
+    bench.compare(bench.snap, await bench.read_tables(True), "snapshot after the clear")
+    bench.compare(bench.live, await bench.read_tables(False), "live after the clear")
 
 
 @cocotb.test()
