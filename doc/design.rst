@@ -48,18 +48,86 @@ counters after reset and clears them on request.
        operation copies.
 
 An operation reads its row before the operations ahead of it have written
-theirs, so its old value is taken from the newest result of the same flow in
-stages 2 to 5. A read that meets the stage 4 write of its own flow is not made
-and takes the stage 5 copy of that result.
+theirs. Stage 0 registers which of the operations in stages 1 to 4 has the same
+flow, and each part of the old value is then taken where it is consumed, from
+the newest of them that has already produced it. An operation one ahead has no
+result while the follower is in stage 1, and one two ahead has its low words
+only. The forwarding is therefore spread over three stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Same flow in stage 0
+     - Low words, narrow counters, minimum and maximum
+     - High words
+   * - One ahead
+     - Stage 2, from the stage 3 register
+     - Stage 3, from the stage 4 register
+   * - Two ahead
+     - Stage 1, from the stage 3 register
+     - Stage 2, from the stage 4 register
+   * - Three ahead
+     - Stage 1, from the stage 4 register
+     - Stage 1, from the stage 4 register
+   * - Four ahead
+     - Stage 1, from the stage 5 copy
+     - Stage 1, from the stage 5 copy
+
+The nearest operation ahead wins at every stage. A read that meets the stage 4
+write of its own flow is not made, since the RAM would return the row before
+that write, and the stage 5 copy is taken instead.
+
+The wipe writes the initial counters into the live row. During initialization
+it writes them into the snapshot row as well, so every snapshot table reads its
+initial value before the first snapshot. A clear writes the live row only.
+Initialization takes ``FLOWS_PER_PORT`` cycles from cycle 0. Updates and table
+reads never meet it, because the receivers assert ``tready`` only from cycle
+1,024 and the unit holds a table operation until initialization is done. The
+specification lets an operation issued before ``INIT_DONE`` wait, and
+assertions check both.
+
+Snapshot copy
+~~~~~~~~~~~~~
 
 The snapshot is kept by copy on first touch. Each flow has an epoch bit and the
-bank has one. The bank's bit flips when the snapshot fires. The first operation
-after the boundary that touches a flow whose bit differs copies the old value
-into the snapshot RAM and sets the flow's bit. Once the bank has settled (its
-first update from after the boundary, or 512 cycles) and no update from before
-the boundary is in the pipeline, the sweep walks the rows of every sub-bank. It
-skips a touched row in one cycle, and reads any other row through the live read
-port and writes it to the snapshot RAM a cycle later.
+bank has one, which flips when the snapshot fires in cycle ``p``. An update
+carries the cycle in which the first beat of its cell arrived, and the unit
+marks it as from after the boundary when that cycle is ``p`` or later. An
+update copies when it is from after the boundary and its flow's bit differs
+from the bank's. It then writes the old value into the snapshot RAM in stage 4
+and sets the flow's bit. An update from before the boundary neither copies nor
+sets the bit, even when it reaches the unit long after ``p``. Wipe steps never
+copy, because a snapshot is refused while any bank clears, and a clear is
+refused while a snapshot is busy.
+
+The bank has settled once its first update from after the boundary has arrived,
+or 512 cycles after ``p``. Once it has settled and no update from before the
+boundary is in the pipeline, the sweep walks the rows of every sub-bank. It
+skips a touched row in one cycle. Any other row it reads through the live read
+port, marks touched and writes into the snapshot RAM a cycle later. The
+snapshot RAM has one write port, so the sweep does not read a sub-bank in a
+cycle in which the operation in stage 3 copies into it, since that copy writes
+in the same later cycle. A sweep read also waits while the stage 4 write is to
+its own row.
+
+The histogram and port counters are copied into their snapshot registers by
+group, each when its own input passes the boundary:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Copied
+   * - Transmit counters
+     - In the cycle after ``p``, with the events that reached the unit in ``p``
+   * - Histogram, class, overrun and late-merge counters
+     - When the first update from after the boundary reaches the histogram's
+       counting stage, or 512 cycles after ``p``
+   * - Header, framing, CRC, stale, misdelivered and received-cell counters
+     - When the first arrival event from after the boundary reaches the unit, or
+       512 cycles after ``p``
+
+``SNAP_BUSY`` drops when every group and every sub-bank has its copy.
 
 A live read port serves the pipeline first, then a live table read, then the
 sweep. Snapshot table reads use the snapshot RAM's read port, which only a
@@ -73,12 +141,22 @@ Reserved slots
 
 A four-bit frame counter divides time into frames of 16 cycles, and the first
 cycle of every frame is a reserved slot. A reserved slot is claimed when a live
-table read waits or the sweep has a row to read in any sub-bank. In a claimed
-slot no update enters stage 0, and the four live read ports go to the table
-read and the sweep. Where both want the same sub-bank, the sweep goes first,
-except in every fourth reserved slot (frame number a multiple of four), where
-the table read goes first. An unclaimed reserved slot carries an update as any
-other cycle does, and outside reserved slots the port order is unchanged.
+table read waits, the sweep has a row to read in any sub-bank, or the wipe has
+a step to take. In a claimed slot no update enters stage 0, and the four live
+read ports go to the table read and the sweep. Where both want the same
+sub-bank, the sweep goes first, except in every fourth reserved slot (frame
+number a multiple of four), where the table read goes first. A waiting wipe
+step enters stage 0 in the claimed slot. It reads no row, and no clear runs
+while the sweep does, so it takes no port from the table read. An unclaimed
+reserved slot carries an update as any other cycle does, and outside reserved
+slots the port order is unchanged.
+
+The sweep writes its row into the snapshot RAM in stage 4 of the cycle in
+which it read, four cycles after the read, with the data held in a three-stage
+register per sub-bank. The operation that entered stage 0 in that cycle is in
+another sub-bank or there is none, so that write never meets a first-touch
+copy, in a claimed slot or in any other cycle. The stage 3 rule above is then
+dropped.
 
 The table read and the sweep read can meet the stage 4 write of their own row.
 A table read is then still made, and its data is taken from the stage 4 result
@@ -95,9 +173,9 @@ An update that cannot enter stage 0 because its slot is claimed waits in a
 queue in front of stage 0. While the queue holds entries, every new update
 joins its tail, so updates enter the pipeline in the order they arrived. The
 queue is a ``jtg_checker_queue`` of depth 64, whose two head registers give it
-66 entries and one pop a cycle. The wipe sequencer steps only in cycles
-without an update to issue. The histogram and port counters still count at the
-unit's input and do not see the queue.
+66 entries and one pop a cycle. The wipe sequencer steps in a claimed slot or
+in a cycle without an update to issue. The histogram and port counters still
+count at the unit's input and do not see the queue.
 
 The depth follows from the bank budget of the specification. Cycles are counted
 in any window of ``W`` consecutive cycles.
@@ -111,7 +189,7 @@ in any window of ``W`` consecutive cycles.
      - ``W / 2 + 1 / 2``
    * - Misdelivered records of one other port, at most eight in any 64
        consecutive cells
-     - ``W / 16 + 7``, reached with eight cells in 16 cycles
+     - ``W / 16 + 7.0625``, reached with eight cells in 16 cycles
    * - Records of the bank, own port and seven others
      - ``15 W / 16 + 50``
    * - Updates that leave the checker bank
@@ -132,14 +210,18 @@ update in every cycle that is not a claimed reserved slot, at least
 the one arriving, 52 in all.
 
 A queued update has not read its row, so it needs no forwarding of its own. It
-is forwarded from the stages ahead when it enters stage 0, as any update is.
-Two readers can meet a flow whose update still waits:
+is forwarded from the stages ahead when it enters stage 0, as any update is,
+and an update that enters stage 0 the cycle after a queued update of the same
+flow takes that update's result at the distances given above. Two readers can
+meet a flow whose update still waits:
 
 * A live table read returns the counters without the waiting update, so that
   cell falls wholly after the read, as the specification requires. The checker
   and the queue together hold an update at most 56 cycles past its due time
-  (52 entries at 15 updates in 16 cycles). The 160-cycle visibility bound of
-  the specification must be rechecked with this figure.
+  (52 entries at 15 updates in 16 cycles). The unit's share of the 160-cycle
+  visibility bound is then 125 cycles from the checker's arrival (64 due, 56
+  queued and 5 in the pipeline), which leaves 35 cycles for the verifier, the
+  slow path and the checker's own pipeline.
 * The sweep must not copy a row before an update from before the boundary has
   reached it. The sweep therefore also waits until the queue is empty or its
   head is an update from after the boundary. The queue keeps arrival order,
@@ -156,6 +238,11 @@ queue full are dropped and counted as ``OVERRUN``, which the specification
 allows beyond the limit. No update is lost in the statistics unit, and the
 reserved slots keep their share, so the bounds below hold in every traffic
 pattern. An assertion reports an update that arrives while the queue is full.
+
+Beyond the limit, a record from before the boundary can also leave the slow
+path as ``LATE_MERGE`` after its flow has been copied. It is applied to the
+live row only and is missing from the snapshot, which the specification allows
+beyond the limit.
 
 Bounds
 ~~~~~~
@@ -179,7 +266,8 @@ cycles, and in it the table read goes first.
      - 67
 
 The sweep of a sub-bank reads at least three rows in every 64 cycles, because
-at most one reserved slot in four goes to a table read first.
+at most one reserved slot in four goes to a table read first. A clear never
+runs during the sweep, so the wipe takes none of these slots.
 
 .. list-table::
    :header-rows: 1
@@ -193,10 +281,16 @@ at most one reserved slot in four goes to a table read first.
    * - 128 rows of the slowest sub-bank (``FLOWS_PER_PORT`` 512) at three in
        64 cycles
      - 2,752
+   * - Touched rows skipped, one cycle each
+     - 128
    * - Last snapshot write and completion
-     - 3
+     - 6
    * - Worst case, against 4,096
-     - 3,328
+     - 3,459
 
-``test_stats`` checks both bounds with one sub-bank saturated
-(``test_saturated_sub_bank``).
+A waiting wipe step claims the next reserved slot, so a clear ends within
+``16 * FLOWS_PER_PORT`` cycles (8,192 at ``FLOWS_PER_PORT`` 512) in every traffic
+pattern.
+
+``test_stats`` checks the table read and snapshot bounds with one sub-bank
+saturated (``test_saturated_sub_bank``).
