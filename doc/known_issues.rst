@@ -58,7 +58,9 @@ Function
        sequence number was taken, and the next run starts with the number after
        it. The receiver then counts a cell as lost that was never sent, which
        breaks the cell count identity of the sequence checker.
-       ``test_top_time_steps`` (``SecondRunAfterStop``) fails on it.
+       ``test_top_time_steps`` (``SecondRunAfterStop``) fails on it, and
+       ``test_top_table_paths`` (``TablePaths``) reads a next sequence one above
+       the model's after a stop.
    * - ``test_saturated_sub_bank`` fails: statistics table reads and the
        snapshot sweep use free sub-bank slots only
      - A run of 800 updates to one sub-bank, the longest the bank budget
