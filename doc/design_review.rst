@@ -266,8 +266,8 @@ Statistics reserved slots
 -------------------------
 
 The change that gives table reads and the snapshot sweep a reserved share of
-each statistics sub-bank was reviewed from its description alone. Rows 1, 2, 5,
-7 and 8 concern the pipeline as built, and the RTL was read against each. The
+each statistics sub-bank was reviewed from its description alone. Rows R1, R2, R5,
+R7 and R8 concern the pipeline as built, and the RTL was read against each. The
 fix column gives what the design now does, and the last column the test that
 shows it, where the row was a fault of the RTL.
 
@@ -280,7 +280,7 @@ shows it, where the row was a fault of the RTL.
      - Severity
      - Fix
      - Test or run
-   * - 1
+   * - R1
      - A first-touch copy and a sweep read one cycle earlier both write the same
        sub-bank's snapshot RAM in one cycle, so one row keeps the previous
        snapshot.
@@ -289,7 +289,7 @@ shows it, where the row was a fault of the RTL.
        and the description now says so. With reserved slots the sweep writes in
        stage 4 of its own read cycle, which is always free.
      - Description only. ``test_snapshot``, ``test_full_load`` (unit)
-   * - 2
+   * - R2
      - Forwarding placed in stage 1 cannot take the result of an operation one
        or two ahead, so two updates of one flow at distance 1 or 2 lose a cell
        or a carry.
@@ -298,7 +298,7 @@ shows it, where the row was a fault of the RTL.
        and 2 and high words in stages 1 to 3. The description gives this as a
        table.
      - Description only. ``test_live``, ``test_full_load`` (unit)
-   * - 3
+   * - R3
      - A snapshot that fires while a clear runs lets a wipe step copy a row
        before an update from before the boundary reaches it, or copy a wiped
        row that should hold the old counts.
@@ -307,14 +307,14 @@ shows it, where the row was a fault of the RTL.
        the specification now states, and a wipe step never copies. The
        clear-during-sweep path of the flow counters is removed.
      - ``test_snapshot_during_clear`` (unit), failing before the fix
-   * - 4
+   * - R4
      - At a bank load of 15 in 16 cycles with the sweep claiming every reserved
        slot, the wipe gets no cycle and ``CLEAR_BUSY`` can stay set.
      - medium
      - A waiting wipe step claims the next reserved slot and enters stage 0 in
        it without a read port, so a clear ends within 16 cycles a flow.
      - Description only, the reserved slots are not built
-   * - 5
+   * - R5
      - A table read or an update during the wipe after reset reads an
        uninitialized row, or waits longer than 256 cycles.
      - medium
@@ -322,28 +322,28 @@ shows it, where the row was a fault of the RTL.
        receivers accept no cell before cycle 1,024. The description states
        both, and assertions check them.
      - Description only. ``test_init`` (unit), ``test_top_reset``
-   * - 6
+   * - R6
      - An update from before the boundary that reaches the unit after the bank
        bit flipped copies the row without its own cell.
      - low
      - Each update carries its first-beat cycle, and only an update from after
        the boundary copies. The description states the copy condition.
      - Description only. ``test_snapshot`` (unit)
-   * - 7
+   * - R7
      - A snapshot table read after reset and before any snapshot returns RAM
        contents.
      - low
      - The RTL's initialization writes both RAMs and a clear writes the live RAM
        only. The description states both.
      - Description only. ``test_init``, ``test_clear`` (unit)
-   * - 8
+   * - R8
      - Copying the histogram and port counters when the snapshot fires misses
        the cells of earlier first beats still in the verifier or checker.
      - low
      - The RTL copies each group when its own input passes the boundary or 512
        cycles after it. The description gives the copy point of each group.
      - Description only. ``test_snapshot`` (unit), ``test_top_rx_snapshot``
-   * - 9
+   * - R9
      - Beyond the misdelivery limit a record from before the boundary can leave
        the slow path as ``LATE_MERGE`` after its flow was copied, and is then
        missing from the snapshot.
