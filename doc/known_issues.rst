@@ -126,14 +126,6 @@ Verification
        timed: the coverage build of one top-level configuration took
        41 minutes on two cores of a loaded machine, while each top-level
        simulation took 16 s to 118 s.
-   * - ``sched.05`` survives without a proof, so ``make mutants`` fails
-     - It survives ``test_sched`` and is believed equivalent for the reason in
-       ``dv/mutant_open.tsv``, but has neither a killing test nor an
-       equivalence proof. The profile stage of the flow scheduler is being
-       restructured for timing, and the proof is left until then.
-       ``stats.02`` and ``verifier.01`` are proved equivalent (Formal proofs,
-       section Mutant equivalence), and two equivalent mutants are waived in
-       ``dv/mutant_waivers.tsv``.
    * - ``make coverage`` has not completed on this revision
      - The coverage report over 23 of its 25 cases gave 99.9% of lines and
        99.2% of branches with the exclusions of

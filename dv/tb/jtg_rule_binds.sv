@@ -21,3 +21,31 @@ bind jtg_stats jtg_stats_rx_rule u_rx_rule (
     .rst_ni    (rst_ni),
     .rx_event_i(rx_event_i)
 );
+
+module jtg_sched_form_profile_rule (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic profile_read_i,
+    input logic f1_valid_i,
+    input logic place_i,
+    input logic write_back_i
+);
+
+  // the profile is taken in F1 and carried by F2 and the write-back
+  profile_after_read: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      f1_valid_i |-> $past(profile_read_i));
+  place_after_profile: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      place_i |-> $past(f1_valid_i));
+  write_back_after_profile: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_back_i |-> $past(f1_valid_i, 2));
+
+endmodule
+
+bind jtg_sched_form jtg_sched_form_profile_rule u_profile_rule (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .profile_read_i(profile_read_o),
+    .f1_valid_i    (f1_valid_q),
+    .place_i       (place_o),
+    .write_back_i  (wb_valid_q)
+);
