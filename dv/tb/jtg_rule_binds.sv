@@ -1,6 +1,8 @@
 // Interface rules that an equivalence proof of a mutant assumes, checked in
 // the coverage builds of the top-level tests.
 
+`include "jtg_assert.svh"
+
 module jtg_stats_rx_rule
   import jtg_pkg::*;
 (
@@ -10,9 +12,9 @@ module jtg_stats_rx_rule
 );
 
   // a flag of a classified cell comes with cell_valid
-  rx_flag_with_cell: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (rx_event_i.crc_error || rx_event_i.stale || rx_event_i.misdelivered) |->
-      rx_event_i.cell_valid);
+  `JTG_ASSERT(
+      RxFlagWithCell,
+      (rx_event_i.crc_error || rx_event_i.stale || rx_event_i.misdelivered) |-> rx_event_i.cell_valid)
 
 endmodule
 
@@ -32,12 +34,9 @@ module jtg_sched_form_profile_rule (
 );
 
   // the profile is taken in F1 and carried by F2 and the write-back
-  profile_after_read: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      f1_valid_i |-> $past(profile_read_i));
-  place_after_profile: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      place_i |-> $past(f1_valid_i));
-  write_back_after_profile: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_back_i |-> $past(f1_valid_i, 2));
+  `JTG_ASSERT(ProfileAfterRead, f1_valid_i |-> $past(profile_read_i))
+  `JTG_ASSERT(PlaceAfterProfile, place_i |-> $past(f1_valid_i))
+  `JTG_ASSERT(WriteBackAfterProfile, write_back_i |-> $past(f1_valid_i, 2))
 
 endmodule
 
