@@ -186,10 +186,17 @@ Verification
        only. The model takes a ``CREDIT_INIT`` write at once, so a top-level test
        would write it only while no run is active.
    * - ``ERR.LATE_MERGE`` is never raised at the top level
-     - Misdelivery beyond the limit, back to back from one and from three ports
-       and in bursts of 4 to 64 cells, gave overruns or no error at all. Its mask,
-       interrupt and clear are therefore not tested, and ``test_top_errors`` only
-       checks that the bit agrees with the ``LATE_MERGE`` counters.
+     - Misdelivery beyond the limit gave overruns or no error at all, never a
+       late merge. On four ports of 64 flows, port 0 sent its own 64-byte cells
+       back to back into bank 0 while one, two or three other ports sent bursts
+       of 8 to 128 cells into that bank, at line rate or every 4, 6 or 8 cycles.
+       The bursts used flows of their own, bank 0's own flow, or flows 4, 8 or 16
+       apart. Other runs sent every 2nd to 16th cell of ports 1 to 3 into
+       bank 0 and misdelivered the rest to the other banks for up to 1,024
+       cycles. Bank 0 overran from three ports with 24 cells each at line rate, or
+       from two ports with 64 cells of one flow. Its mask, interrupt and clear are
+       therefore not tested, and ``test_top_errors`` only checks that the bit
+       agrees with the ``LATE_MERGE`` counters.
    * - ``ERR.SLOW_OVERRUN`` is raised only with four ports
      - With two ports, one port misdelivering at line rate stays within what the
        bank takes, so the two-port set of ``test_top_errors`` does not mask or
