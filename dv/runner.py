@@ -32,7 +32,11 @@ test failed, and the simulator exited 0; a build error or a time-out fails
 it. A cocotb test listed in dv/known_failing.txt (module, test name and
 reason a line, for the failing tests of the known issues) that fails gives
 the outcome known_failing, which pytest reports as an expected failure; a
-listed test that passes fails its case, so the list never goes stale. The
+listed test that passes fails its case, so the list never goes stale. A
+module written as module[set] lists the test for that parameter set only.
+A simulator that exits with an error after every test passed (a design
+assertion, where the simulator does not stop on it) counts as a failure of
+those tests, so it is known_failing only when every test that ran is listed. The
 simulation sees JTG_TWO_STATE=1 when the design runs in two states
 (always on Verilator; on the team simulator unless FOUR_STATE). Each run
 leaves status.json (outcome: passed, failed, timeout,
@@ -546,7 +550,7 @@ def run_team(case, bdir, tdir, results, log):
 
 
 def known_failing():
-    """{module name: {cocotb test name}} of dv/known_failing.txt."""
+    """{module name or module[set]: {cocotb test name}} of dv/known_failing.txt."""
     listed = {}
     path = DV / "known_failing.txt"
     if not path.is_file():
@@ -592,13 +596,17 @@ def run_case(case):
         return finish("no_results", f"{exc} (simulator exit {code})")
     if tests == 0:
         return finish("no_results", f"{results} names no test (simulator exit {code})")
-    listed = known_failing().get(case.module.rsplit(".", 1)[-1], set())
+    module = case.module.rsplit(".", 1)[-1]
+    entries = known_failing()
+    listed = entries.get(module, set()) | entries.get(f"{module}[{case.set_name}]", set())
     unknown = [name for name in failed if name not in listed]
     if unknown:
         return finish("failed", f"{len(unknown)} of {tests} failed: {', '.join(unknown)}")
-    if code != 0 and not failed:
-        return finish("sim_error", f"all {tests} passed but the simulator exited {code}")
     ran = {testcase.get("name") for testcase in ET.parse(results).getroot().iter("testcase")}
+    if code != 0 and not failed:
+        if ran and ran <= listed:
+            return finish("known_failing", f"all {tests} passed as listed but the simulator exited {code}")
+        return finish("sim_error", f"all {tests} passed but the simulator exited {code}")
     fixed = sorted((listed & ran) - set(failed))
     if fixed:
         return finish("failed", f"listed in dv/known_failing.txt but passed: {', '.join(fixed)}")
