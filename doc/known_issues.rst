@@ -171,11 +171,16 @@ Verification
      - ``test_top_rx_misdelivery`` runs eight ports and 512 flows with ``WINDOW``
        32, 64 and 128. ``test_top_rx_snapshot`` runs the default configuration
        with ``WINDOW`` 64 only.
-   * - Receive impairment runs are short
-     - ``test_top_rx_classes`` runs 3,200 cycles of traffic on two and four ports,
-       not tens of thousands. The long transmit runs are ``test_top_rate`` (about
-       30,000 cycles a test) and ``test_top_full_ports`` (12,000 cycles on four
-       ports of 256 flows).
+   * - ``test_top_rx_classes`` fails on four ports: the slow path's
+       ``MovesInOrder`` assertion fires
+     - With 20,000 cycles of impaired traffic on four ports of 256 flows
+       (``WINDOW`` 128) the simulator reports ``u_slowpath.MovesInOrder`` in
+       cycle 27,700, after the traffic has ended, and exits with an error.
+       With 15,000 cycles it fires in cycle 21,008, and with 3,200 and 10,000
+       cycles it does not fire. Every flow, port counter, histogram and
+       ``ERR`` check of the test passes, with no overrun and no late merge.
+       The two-port run of 20,000 cycles passes. Verilator has not run the
+       four-port set at this length.
    * - A change of burst count at a profile apply is not tested
      - The specification does not say how a flow whose burst position is at or
        beyond the new ``N`` continues. ``test_top_full_ports`` changes burst

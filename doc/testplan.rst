@@ -105,7 +105,9 @@ Top-level tests are in ``dv/tests``. Most run with ``NUM_PORTS = 2``,
 ``FLOWS_PER_PORT = 256`` and ``WINDOW = 64``. ``test_top_full_ports`` and
 several receive tests also run with four ports, ``test_top_rx_misdelivery``
 runs the default eight ports with 512 flows at each window size, and the
-parameter range below names the other sets.
+parameter range below names the other sets. ``test_top_rx_classes`` sends
+20,000 cycles of traffic through the impairing fabric on two and four ports of
+256 flows.
 
 .. list-table::
    :header-rows: 1

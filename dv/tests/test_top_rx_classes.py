@@ -16,9 +16,9 @@ PARAMETER_SETS = [
     dict(NUM_PORTS=2, FLOWS_PER_PORT=256, WINDOW=64),
     dict(NUM_PORTS=4, FLOWS_PER_PORT=256, WINDOW=128),
 ]
-TIMEOUT_S = 1200
+TIMEOUT_S = 2400
 
-RUN_CYCLES = 3200
+RUN_CYCLES = 20_000
 MAIN_GAP = 6
 SIDE_FLOWS = 10
 SIDE_LENGTHS = (64, 100, 128, 172, 224, 256)
@@ -30,7 +30,7 @@ MAIN_FIRST = 0x7FFF_FF80
 class FabricImpairmentsOnEveryFlow(JtgTest):
     """Random impairments on every flow and a scripted set on one main flow per bank."""
 
-    CYCLE_LIMIT = 80_000
+    CYCLE_LIMIT = 120_000
     FABRIC = FabricSettings(delay=12, jitter=6, credit_delay=6, drop=0.02, duplicate=0.03, reorder=0.06,
                             reorder_depth=4, flip_header=0.01, flip_payload=0.02, flip_trailer=0.01,
                             misroute=0.03, misdelivery_budget=6)
