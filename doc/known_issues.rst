@@ -174,13 +174,12 @@ Verification
    * - ``test_top_rx_classes`` fails on four ports: the slow path's
        ``MovesInOrder`` assertion fires
      - With 20,000 cycles of impaired traffic on four ports of 256 flows
-       (``WINDOW`` 128) the simulator reports ``u_slowpath.MovesInOrder`` in
-       cycle 27,700, after the traffic has ended, and exits with an error.
-       With 15,000 cycles it fires in cycle 21,008, and with 3,200 and 10,000
-       cycles it does not fire. Every flow, port counter, histogram and
-       ``ERR`` check of the test passes, with no overrun and no late merge.
-       The two-port run of 20,000 cycles passes. Verilator has not run the
-       four-port set at this length.
+       (``WINDOW`` 128) the assertion ``u_slowpath.MovesInOrder`` fails after
+       110,802 ns of simulated time. Verilator stops there, and the simulator
+       of CI exits with an error after every check of the test has passed,
+       with no overrun and no late merge. With 15,000 cycles the simulator of
+       CI reports it after 84,034 ns, and with 3,200 and 10,000 cycles it does
+       not fire. The two-port run of 20,000 cycles passes on both simulators.
    * - A change of burst count at a profile apply is not tested
      - The specification does not say how a flow whose burst position is at or
        beyond the new ``N`` continues. ``test_top_full_ports`` changes burst
