@@ -152,11 +152,15 @@ Verification
      - ``test_top_rx_misdelivery`` runs eight ports and 512 flows with ``WINDOW``
        32, 64 and 128. ``test_top_rx_snapshot`` runs the default configuration
        with ``WINDOW`` 64 only.
-   * - Receive impairment runs are short
-     - ``test_top_rx_classes`` runs 3,200 cycles of traffic on two and four ports,
-       not tens of thousands. The long transmit runs are ``test_top_rate`` (about
-       30,000 cycles a test) and ``test_top_full_ports`` (12,000 cycles on four
-       ports of 256 flows).
+   * - ``test_top_rx_classes`` fails on four ports: the slow path's
+       ``MovesInOrder`` assertion fires
+     - With 20,000 cycles of impaired traffic on four ports of 256 flows
+       (``WINDOW`` 128) the assertion ``u_slowpath.MovesInOrder`` fails after
+       110,802 ns of simulated time. Verilator stops there, and the simulator
+       of CI exits with an error after every check of the test has passed,
+       with no overrun and no late merge. With 15,000 cycles the simulator of
+       CI reports it after 84,034 ns, and with 3,200 and 10,000 cycles it does
+       not fire. The two-port run of 20,000 cycles passes on both simulators.
    * - A change of burst count at a profile apply is not tested
      - The specification does not say how a flow whose burst position is at or
        beyond the new ``N`` continues. ``test_top_full_ports`` changes burst
@@ -167,10 +171,17 @@ Verification
        only. The model takes a ``CREDIT_INIT`` write at once, so a top-level test
        would write it only while no run is active.
    * - ``ERR.LATE_MERGE`` is never raised at the top level
-     - Misdelivery beyond the limit, back to back from one and from three ports
-       and in bursts of 4 to 64 cells, gave overruns or no error at all. Its mask,
-       interrupt and clear are therefore not tested, and ``test_top_errors`` only
-       checks that the bit agrees with the ``LATE_MERGE`` counters.
+     - Misdelivery beyond the limit gave overruns or no error at all, never a
+       late merge. On four ports of 64 flows, port 0 sent its own 64-byte cells
+       back to back into bank 0 while one, two or three other ports sent bursts
+       of 8 to 128 cells into that bank, at line rate or every 4, 6 or 8 cycles.
+       The bursts used flows of their own, bank 0's own flow, or flows 4, 8 or 16
+       apart. Other runs sent every 2nd to 16th cell of ports 1 to 3 into
+       bank 0 and misdelivered the rest to the other banks for up to 1,024
+       cycles. Bank 0 overran from three ports with 24 cells each at line rate, or
+       from two ports with 64 cells of one flow. Its mask, interrupt and clear are
+       therefore not tested, and ``test_top_errors`` only checks that the bit
+       agrees with the ``LATE_MERGE`` counters.
    * - ``ERR.SLOW_OVERRUN`` is raised only with four ports
      - With two ports, one port misdelivering at line rate stays within what the
        bank takes, so the two-port set of ``test_top_errors`` does not mask or
