@@ -107,12 +107,6 @@ Function
        ``test_top_full_ports`` (``WholePortsAndMidRunApply``) fails from that cell
        on. The specification says nothing further on a change of kind at an
        apply, so it may be read the other way.
-   * - A second run skips one sequence number of every flow
-     - At run stop each flow's cell in the scheduler is discarded after its
-       sequence number was taken, and the next run starts with the number after
-       it. The receiver then counts a cell as lost that was never sent, which
-       breaks the cell count identity of the sequence checker.
-       ``test_top_time_steps`` (``SecondRunAfterStop``) fails on it.
    * - ``test_saturated_sub_bank`` fails: statistics table reads and the
        snapshot sweep use free sub-bank slots only
      - A run of 800 updates to one sub-bank, the longest the bank budget

@@ -60,6 +60,7 @@ module jtg_sched_form
   // per-flow bits in flops
   logic [FLOWS_PER_PORT-1:0] linked_q;
   logic [FLOWS_PER_PORT-1:0] stale_q;
+  logic [FLOWS_PER_PORT-1:0] given_back_q;
   logic [ProfileBits-1:0] profile_q[FLOWS_PER_PORT];
 
   assign stale_o = stale_q[choose_flow_i];
@@ -235,10 +236,18 @@ module jtg_sched_form
   ideal_t f1_ideal;
   cycle_t f1_paced_start;
   logic f1_cell;
+  logic f1_given_back;
+  seq_t f1_seq;
+  seq_t f1_next_seq;
 
   assign f1_setup = f1_flow_word.setup;
   assign f1_state = f1_flow_word.state;
   assign f1_fresh = f1_state.fresh || f1_mode_q != FormNext;
+
+  // a number given back at the last stop is used again
+  assign f1_given_back = given_back_q[f1_flow_q];
+  assign f1_seq = f1_given_back ? f1_state.next_seq - 1'b1 : f1_state.next_seq;
+  assign f1_next_seq = f1_given_back ? f1_state.next_seq : f1_state.next_seq + 1'b1;
 
   always_comb begin
     f1_paced_start = f1_due_q;
@@ -324,10 +333,10 @@ module jtg_sched_form
     f2_word_q.due <= ideal_ceil(f1_ideal);
     f2_word_q.info.tag <= f1_setup.tag;
     f2_word_q.info.length <= clamp_length(profile_i.length);
-    f2_word_q.info.seq <= f1_state.next_seq;
+    f2_word_q.info.seq <= f1_seq;
     f2_flow_word_q.setup <= f1_setup;
     f2_flow_word_q.state.fresh <= 1'b0;
-    f2_flow_word_q.state.next_seq <= f1_state.next_seq + 1'b1;
+    f2_flow_word_q.state.next_seq <= f1_next_seq;
     f2_flow_word_q.state.burst_position <= f1_next_position;
     f2_flow_word_q.state.ramp_gap <= f1_ramp;
     f2_flow_word_q.state.xorshift <= f1_xorshift;
@@ -442,6 +451,40 @@ module jtg_sched_form
     end
   end
 
+  // numbers given back at stop
+  logic [FLOWS_PER_PORT-1:0] give_back;
+
+  always_comb begin
+    give_back = linked_q & ~stale_q;
+    if (f1_valid_q) begin
+      give_back[f1_flow_q] = 1'b0;
+    end
+    if (enable_pending_q) begin
+      give_back[enable_flow_q] = 1'b0;
+    end
+    if (f2_valid_q && !f2_kill_q) begin
+      give_back[f2_flow_q] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      given_back_q <= '0;
+    end else begin
+      if (flush_i) begin
+        given_back_q <= given_back_q | give_back;
+      end else if (f2_valid_q) begin
+        given_back_q[f2_flow_q] <= 1'b0;
+      end
+      if (table_write_go) begin
+        given_back_q[table_flow_q] <= 1'b0;
+      end
+      if (sweep_i) begin
+        given_back_q[sweep_flow_i] <= 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (table_write_go) begin
       profile_q[table_flow_q] <= table_word.setup.profile;
@@ -497,7 +540,7 @@ module jtg_sched_form
     table_data_o[WordBits+:SeqBits] = flow_read_data.setup.initial_seq;
     table_data_o[2*WordBits+:18] = flow_read_data.setup.offset;
     table_data_o[3*WordBits+:32] = flow_read_data.setup.seed;
-    table_data_o[4*WordBits+:SeqBits] = flow_read_data.state.next_seq;
+    table_data_o[4*WordBits+:SeqBits] = flow_read_data.state.next_seq - SeqBits'(given_back_q[table_flow_q]);
     table_data_o[5*WordBits] = linked_q[table_flow_q];
     if (!table_read_q) begin
       table_data_o = '0;
@@ -514,5 +557,11 @@ module jtg_sched_form
   `JTG_ASSERT(ChosenFlowLinked, choose_i |-> linked_q[choose_flow_i])
   `JTG_ASSERT(TableNotBusy, table_i |-> !table_pending_q)
   `JTG_ASSERT(EnableSoon, enable_pending_q |-> ##[0:2] !enable_pending_q)
+
+  // the bit is cleared when a cell is formed or the entry is written, and no choice is made
+  // while flushing
+  `JTG_ASSERT(NoChoiceInFlush, flush_i |-> !choose_i)
+  `JTG_ASSERT(ChosenNotGivenBack, choose_i |-> !given_back_q[choose_flow_i])
+  `JTG_ASSERT(FreshNotGivenBack, f1_valid_q && f1_state.fresh |-> !f1_given_back)
 
 endmodule

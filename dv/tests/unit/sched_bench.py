@@ -205,6 +205,14 @@ class Model:
 
     def stop(self):
         self.running = False
+        # a discarded cell gives its number back unless its flow's entry was rewritten
+        waiting = [cell for cells in self.to_place.values() for cell in cells]
+        for channel in range(CHANNELS):
+            waiting += [entry[2] for entry in self.wheel[channel]] + self.holding[channel] + list(self.late[channel])
+        for cell in waiting:
+            flow = self.flows[cell.flow]
+            if not flow.stale:
+                flow.next_seq = cell.seq
         for flow in self.flows:
             flow.linked = False
             flow.stale = False
