@@ -9,6 +9,14 @@ differ.
 Flow scheduler
 --------------
 
+This section is the reviewed pipeline that the scheduler is being rebuilt to.
+The RTL has its six-entry holding set, its due compares by the sign of the
+difference and its sequence give-back at run stop. The registered queue heads,
+the split choice, the single cell store and the split formation are not built
+yet. Today's scheduler completes each queue head from its store's read data and
+chooses in the same cycle, which is the path that misses the clock (see the
+known issues).
+
 Every port has its own scheduler. It holds the port's wheel (coarse and fine
 slots), a wheel queue and a late queue for each of the eight channels, the
 holding set, the choice pipeline, the formation pipeline and one cell store. The
@@ -519,6 +527,17 @@ and stale bits, as today.
 A ``RESYNC`` quiesce blocks commits from ``b + 1``. The order and select stages keep
 running. In the ``LOAD`` cycle the credit manager predicts ``CREDIT_INIT`` for the
 next cycle, so the select stage of ``LOAD`` can choose for ``LOAD + 1``.
+
+Sequence numbers at run stop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A cell takes its sequence number when it is formed. At the flush every linked
+flow whose cell is not stale sets a given-back bit, except the flow in F1, whose
+formation is killed before it writes back, and a flow whose enable is pending.
+The flow in F2 sets it too, because its write-back is kept. The next formation
+of the flow uses ``next_seq - 1`` and writes ``next_seq`` back unchanged, and a
+table read of the next sequence subtracts the bit. The bit is cleared by that
+formation, by a write of the flow's entry and by the initialization sweep.
 
 Due compares and long lags
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
