@@ -185,10 +185,13 @@ Verification
    * - ``irq_o`` is checked within four cycles of a register write
      - The specification gives no cycle in which an ``ERR`` or ``ERR_MASK`` write
        takes effect, so ``test_top_errors`` allows four cycles after ``BVALID``.
-   * - Verilator in CI runs no top-level test with eight ports or 512 flows
-     - Those configurations are not the first parameter set of any top-level
-       module. The simulator runs them in ``test_top_rx_misdelivery``,
-       ``test_top_rx_snapshot`` and ``test_top_reset``.
+   * - Verilator in CI runs one top-level test with eight ports and none with
+       512 flows on two or four ports
+     - CI gives Verilator the first parameter set of each module, and only
+       ``test_top_rx_overload`` starts with eight ports and 512 flows. The
+       simulator runs every set, among them the eight-port sets of
+       ``test_top_rx_misdelivery`` and ``test_top_rx_snapshot`` and the
+       512-flow set of ``test_top_reset``.
    * - The builder's due test is an unsigned compare
      - It compares the 48-bit due with the run cycle plus 3 as unsigned words.
        Near run cycle 2^48 (about 8.5 days into a run) the limit wraps before
