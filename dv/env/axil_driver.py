@@ -157,3 +157,12 @@ def silence(master) -> None:
     for channel in (master.write_if.aw_channel, master.write_if.w_channel, master.write_if.b_channel,
                     master.read_if.ar_channel, master.read_if.r_channel):
         channel.assert_reset(True)
+
+
+def take_register_port(env) -> CycleAxiLite:
+    """Replaces the environment's AXI4-Lite master by a cycle driver and returns it."""
+    silence(env.bench.axil)
+    driver = CycleAxiLite(env.bench)
+    env.bench.axil = driver
+    env.regs.axil = driver
+    return driver

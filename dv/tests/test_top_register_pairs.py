@@ -1,6 +1,6 @@
 import pyuvm
 
-from dv.env.axil_driver import CycleAxiLite, silence
+from dv.env.axil_driver import take_register_port
 from dv.env.jtg_env import JtgTest
 from dv.env.registers import OKAY
 from dv.model.receive import CREDIT_OVERFLOW
@@ -18,10 +18,7 @@ class RegisterPairs(JtgTest):
     CYCLE_LIMIT = 6_000
 
     async def bring_up_and_run(self, env):
-        silence(env.bench.axil)
-        self.driver = CycleAxiLite(env.bench)
-        env.bench.axil = self.driver
-        env.regs.axil = self.driver
+        self.driver = take_register_port(env)
         await super().bring_up_and_run(env)
 
     async def same_cycle(self, name, old, new, **where):

@@ -3,7 +3,7 @@ from types import SimpleNamespace
 import pyuvm
 from cocotb.triggers import ReadOnly
 
-from dv.env.axil_driver import CycleAxiLite, silence
+from dv.env.axil_driver import take_register_port
 from dv.env.bench import INIT_CYCLES, value_of
 from dv.env.jtg_env import JtgTest
 from dv.env.regmap import RESET_VALUES
@@ -41,10 +41,7 @@ class ResetInTraffic(JtgTest):
 
     async def bring_up_and_run(self, env):
         # every register access of this test is placed in a chosen cycle
-        silence(env.bench.axil)
-        self.driver = CycleAxiLite(env.bench)
-        env.bench.axil = self.driver
-        env.regs.axil = self.driver
+        self.driver = take_register_port(env)
         await super().bring_up_and_run(env)
 
     # traffic, the same in both lives
@@ -343,10 +340,7 @@ class ResetDuringSweep(JtgTest):
     SEED = 19
 
     async def bring_up_and_run(self, env):
-        silence(env.bench.axil)
-        self.driver = CycleAxiLite(env.bench)
-        env.bench.axil = self.driver
-        env.regs.axil = self.driver
+        self.driver = take_register_port(env)
         await super().bring_up_and_run(env)
 
     async def scenario(self):
