@@ -184,8 +184,11 @@ budgets of 30 % of the cycle each.
 
 The builder's miss in the timing report is on an input that flops of the
 time base drive in the chip, so its 30 % budget is a unit-level artefact, and
-the estimate meets it. The builder's whole-design figure was measured before
-its tready select moved behind the flops.
+the estimate meets it. The whole-design column and the table below were
+measured before the builder's tready select moved behind its flops, before the
+scheduler's holding set grew from four entries to six and before the statistics
+and sequence give-back changes. A later whole-design run was stopped when the
+machine ran out of memory, so it gives no figure.
 
 The whole design is measured by `make synth`, which writes the worst path
 ending in each unit to `build/synth/summary.txt` and
