@@ -123,23 +123,17 @@ Verification
 
    * - Issue
      - Reason
-   * - CI time against the half-hour aim is not measured
-     - The last full CI run took 3,511 s on eight idle cores. CI now runs
-       Verilator once, in ``make coverage``, takes that run as the mutant
-       baseline, shares one compiler cache between the mutant builds and
-       leaves the 512-flow scheduler sets to ``make test-long``. It has not
-       been run whole since. Verilator builds dominate the steps that were
-       timed: the coverage build of one top-level configuration took
-       41 minutes on two cores of a loaded machine, while each top-level
-       simulation took 16 s to 118 s.
-   * - ``make coverage`` has not completed on this revision
-     - The coverage report over 23 of its 25 cases gave 99.9% of lines and
-       99.2% of branches with the exclusions of
-       ``dv/coverage_exclusions.txt``, and 21 of the 23 cover points hit. The
-       two not hit, late merge and misdelivery queue overrun, belong to
-       ``test_top_rx_misdelivery``, which had not run, as had not
-       ``test_jtg_prim``. The longest case run was ``test_sched_long`` at
-       64 flows, with 479 s of simulation.
+   * - CI takes about 35 minutes against the half-hour aim
+     - A whole ``.ci/run`` on eight cores took about 2,080 s: lint 165 s, the
+       simulator's tests 310 s, elaboration 6 s, formal 25 s, coverage (the
+       Verilator run of every first parameter set) 1,092 s and mutants 473 s.
+       The coverage step is dominated by the Verilator builds of the
+       eight-port configuration.
+   * - The late-merge cover point is not hit
+     - ``make coverage`` gives 99.9% of lines and 99.3% of branches with the
+       exclusions of ``dv/coverage_exclusions.txt``, and 22 of its 23 cover
+       points. The late merge beyond the misdelivery limit is never reached,
+       for the reason given under ``ERR.LATE_MERGE`` below.
    * - Only one full-default test runs every window size
      - ``test_top_rx_misdelivery`` runs eight ports and 512 flows with ``WINDOW``
        32, 64 and 128. ``test_top_rx_snapshot`` runs the default configuration

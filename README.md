@@ -153,8 +153,8 @@ included, in about 16 minutes.
 | Eight ports, back-to-back 64-byte cells, one cell in eight misdelivered, no overrun, no unclassified cell | met on the default configuration, with aligned bursts | `make test` (`test_top_rx_misdelivery`) |
 | Every latency equal to the model's to the 2^-16 ns unit, including across a step | met | `make test` (`test_top_latency`, `test_top_rx_classes`) |
 | A cell lagging its due by more than 2^31 cycles is still ordered and sent correctly | the scheduler's due compares proved exact for any two run cycles less than 2^47 apart, across 2^47 and 2^48 | `make formal` (`jtg_sched_compare`) |
-| Line and branch coverage at least 90%, every cover point of the test plan hit | 99.9% of lines, 99.2% of branches, 21 of 23 cover points, over 23 of 25 cases (the run did not finish, see known issues) | `make coverage` |
-| RTL mutants killed by the named test | 25 of 30 killed, 3 proved equivalent (`stats.02`, `verifier.01`, `sched.05`), 2 waived as equivalent, none open | `make mutants` on every row in one earlier run (22 kills), then the same script on the rows whose tests were extended, on `primitives.03` and on the three proved rows |
+| Line and branch coverage at least 90%, every cover point of the test plan hit | 99.9% of lines (2,723 of 2,726), 99.3% of branches (1,008 of 1,015), 22 of 23 cover points; late merge is not hit (see known issues) | `make coverage` in `.ci/run`, every case of its list |
+| RTL mutants killed by the named test | 26 of 30 killed, 2 proved equivalent (`verifier.01`, `sched.05`), 2 waived as equivalent, none open | `make mutants` in `.ci/run`, every row |
 | Snapshot copy within 4,096 cycles | about 180 cycles (2 ports, 256 flows) and 250 cycles (default), worst 2,126 at full load on one flow in the unit test | `make test` (`test_top_rx_snapshot`, `test_stats`) |
 | 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | not met: the flow scheduler misses (see Synthesis below), every other unit meets by the synthesis estimate | `make synth`, `make synth-unit` |
 
