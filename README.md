@@ -141,7 +141,8 @@ by `make netlist-test` in the simulator, in four states from X, with the PDK's
 cell models, on the top-level test `BackToBack64`. Every top-level test
 checks in a four-state run that the control outputs (every valid, ready and
 `irq_o`) are known from reset on. The netlist passes it, control outputs
-included, in about 16 minutes.
+included, in about 16 minutes. That run was made before the statistics
+refusal and the sequence give-back changes.
 
 ## Measured results
 
