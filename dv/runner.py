@@ -467,19 +467,19 @@ def tail(path, lines=40):
 
 
 def read_results(path):
-    """(tests, failed test names), or raises FlowError."""
+    """(names of the tests that ran, names of those that failed), or raises FlowError."""
     if not path.is_file():
         raise FlowError(f"no results file {path}")
     try:
         root = ET.parse(path).getroot()
     except ET.ParseError as exc:
         raise FlowError(f"results file {path} unreadable: {exc}") from None
-    tests, failed = 0, []
+    ran, failed = [], []
     for testcase in root.iter("testcase"):
-        tests += 1
+        ran.append(testcase.get("name"))
         if testcase.find("failure") is not None or testcase.find("error") is not None:
             failed.append(testcase.get("name"))
-    return tests, failed
+    return ran, failed
 
 
 def team_words(case):
@@ -591,9 +591,10 @@ def run_case(case):
     if code in (124, 137) or elapsed >= case.timeout_s:
         return finish("timeout", f"no end within {case.timeout_s:.0f} s wall clock")
     try:
-        tests, failed = read_results(results)
+        names, failed = read_results(results)
     except FlowError as exc:
         return finish("no_results", f"{exc} (simulator exit {code})")
+    tests, ran = len(names), set(names)
     if tests == 0:
         return finish("no_results", f"{results} names no test (simulator exit {code})")
     module = case.module.rsplit(".", 1)[-1]
@@ -602,7 +603,6 @@ def run_case(case):
     unknown = [name for name in failed if name not in listed]
     if unknown:
         return finish("failed", f"{len(unknown)} of {tests} failed: {', '.join(unknown)}")
-    ran = {testcase.get("name") for testcase in ET.parse(results).getroot().iter("testcase")}
     if code != 0 and not failed:
         if ran and ran <= listed:
             return finish("known_failing", f"all {tests} passed as listed but the simulator exited {code}")
