@@ -265,7 +265,9 @@ transfer of ``c - 2`` returns a nonzero count to that port and channel. A load
 decided in ``c - 2`` sets it from ``CREDIT_INIT``. A return transferred in ``c - 2``,
 between the order and select stages, is therefore counted exactly when the
 specification counts it. A return in ``c - 1`` first counts in ``C(c + 1)``, as
-specified.
+specified. The load at run start is seen only in its own cycle, so the flag of
+that cycle does not predict it. No commit can follow in the next cycle, because
+the start sequencer forms every enabled flow first.
 
 Commit stage
 ~~~~~~~~~~~~

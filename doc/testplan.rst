@@ -336,6 +336,12 @@ Corner cases
        with four credits, and again while every return is held back. In
        ``test_top_full_ports`` all 256 flows of port 1 fall due in one cycle on a
        channel with 16 credits while every return is held back until run cycle 900.
+   * - A credit return in each cycle around a choice and around a resync load
+     - ``test_credit_next_ok_positions`` of ``test_credit`` transfers a return in
+       every cycle from ``c - 4`` to ``c + 3`` around a choice in ``c`` from one and
+       from two credits, and around the ``LOAD`` cycle with and without a drain
+       phase. ``credit_next_ok_o`` of every cycle without a choice is compared
+       with the model's counter of the next cycle, here and in the random test.
 
 Measured targets
 ----------------

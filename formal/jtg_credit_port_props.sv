@@ -8,23 +8,26 @@ module jtg_credit_port_props
     input logic                                return_valid_i,
     input channel_t                            return_channel_i,
     input logic          [CreditCountBits-1:0] return_count_i,
+    input logic                                transfer_valid_i,
+    input channel_t                            transfer_channel_i,
     input logic                                load_i,
-    input credit_t                             credit_init_i    [NumChannels],
-    input logic          [StarveTimerBits-1:0] starve_timeout_i [NumChannels],
+    input credit_t                             credit_init_i     [NumChannels],
+    input logic          [StarveTimerBits-1:0] starve_timeout_i  [NumChannels],
     input logic          [ DrainTimerBits-1:0] drain_time_i,
     input logic                                consume_valid_i,
     input channel_t                            consume_channel_i,
     input logic          [    NumChannels-1:0] offer_i,
     input logic                                port_idle_i,
     input logic          [    NumChannels-1:0] credit_ok_o,
+    input logic          [    NumChannels-1:0] credit_next_ok_o,
     input logic                                quiesce_o,
-    input credit_t                             count_o          [NumChannels],
+    input credit_t                             count_o           [NumChannels],
     input resync_phase_e                       phase_o,
     input logic                                overflow_o,
     input logic                                starved_o,
     input logic          [    NumChannels-1:0] starved,
-    input logic          [StarveTimerBits-1:0] timer            [NumChannels],
-    input logic                                reported         [NumChannels],
+    input logic          [StarveTimerBits-1:0] timer             [NumChannels],
+    input logic                                reported          [NumChannels],
     input logic          [ DrainTimerBits-1:0] drain
 );
 
@@ -39,6 +42,24 @@ module jtg_credit_port_props
   // scheduler rules
   `JTG_REQUIRE(CreditConsumeWithCredit, !consume_valid_i || credit_ok_o[consume_channel_i])
   `JTG_REQUIRE(CreditConsumeNotQuiesced, !consume_valid_i || !quiesce_o)
+
+  // the sideband reaches the counters one cycle after its transfer
+  logic transfer_valid_q;
+  channel_t transfer_channel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      transfer_valid_q   <= 1'b0;
+      transfer_channel_q <= '0;
+    end else begin
+      transfer_valid_q   <= transfer_valid_i;
+      transfer_channel_q <= transfer_channel_i;
+    end
+  end
+
+  `JTG_REQUIRE(
+      CreditReturnFollowsTransfer,
+      (return_valid_i == transfer_valid_q) && (!return_valid_i || ((return_channel_i == transfer_channel_q) && (return_count_i != '0))))
 
   logic load;
   logic [NumChannels-1:0] over;
@@ -58,6 +79,7 @@ module jtg_credit_port_props
     credit_t ceiling_q;
     streak_t streak_q;
     logic fired_q;
+    logic next_nonzero;
 
     // the counter recurrence, clamped at the initial value
     assign returned = (return_valid_i && (return_channel_i == channel_t'(ch))) ?
@@ -94,7 +116,15 @@ module jtg_credit_port_props
       end
     end
 
+    // the next counter when this cycle has no choice, against the early flag
+    // registered one cycle before, while the ceiling keeps its zero test
+    assign next_nonzero = (credit_init_i[ch] != '0)
+        && ((phase_o == ResyncLoad) || ((sum_t'(count_q) + returned) != '0));
+
     `JTG_PROVE(CreditCountMatches, count_o[ch] == count_q)
+    `JTG_PROVE(CreditNextOkMatches,
+               load_i || ((credit_init_i[ch] == '0) != (ceiling_q == '0))
+               || (credit_next_ok_o[ch] == next_nonzero))
     `JTG_PROVE(CreditCountWithinInit, count_o[ch] <= ceiling_q)
     `JTG_PROVE(CreditOkMatches, credit_ok_o[ch] == (count_o[ch] != '0))
     `JTG_PROVE(CreditTimerMatches, (timer[ch] == streak_q) && (reported[ch] == fired_q))
@@ -152,6 +182,8 @@ bind jtg_credit_port jtg_credit_port_props u_credit_port_props (
     .return_valid_i(return_valid_i),
     .return_channel_i(return_channel_i),
     .return_count_i(return_count_i),
+    .transfer_valid_i(transfer_valid_i),
+    .transfer_channel_i(transfer_channel_i),
     .load_i(load_i),
     .credit_init_i(credit_init_i),
     .starve_timeout_i(starve_timeout_i),
@@ -161,6 +193,7 @@ bind jtg_credit_port jtg_credit_port_props u_credit_port_props (
     .offer_i(offer_i),
     .port_idle_i(port_idle_i),
     .credit_ok_o(credit_ok_o),
+    .credit_next_ok_o(credit_next_ok_o),
     .quiesce_o(quiesce_o),
     .count_o(count_o),
     .phase_o(phase_o),

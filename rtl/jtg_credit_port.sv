@@ -8,9 +8,11 @@ module jtg_credit_port
     input  logic                                return_valid_i,
     input  channel_t                            return_channel_i,
     input  logic          [CreditCountBits-1:0] return_count_i,
+    input  logic                                transfer_valid_i,
+    input  channel_t                            transfer_channel_i,
     input  logic                                load_i,
-    input  credit_t                             credit_init_i    [NumChannels],
-    input  logic          [StarveTimerBits-1:0] starve_timeout_i [NumChannels],
+    input  credit_t                             credit_init_i     [NumChannels],
+    input  logic          [StarveTimerBits-1:0] starve_timeout_i  [NumChannels],
     input  logic          [ DrainTimerBits-1:0] drain_time_i,
     input  logic                                resync_i,
     input  logic                                consume_valid_i,
@@ -18,8 +20,9 @@ module jtg_credit_port
     input  logic          [    NumChannels-1:0] offer_i,
     input  logic                                port_idle_i,
     output logic          [    NumChannels-1:0] credit_ok_o,
+    output logic          [    NumChannels-1:0] credit_next_ok_o,
     output logic                                quiesce_o,
-    output credit_t                             count_o          [NumChannels],
+    output credit_t                             count_o           [NumChannels],
     output resync_phase_e                       phase_o,
     output logic                                overflow_o,
     output logic                                starved_o
@@ -89,11 +92,15 @@ module jtg_credit_port
   // only steers the final select.
   credit_t count_q[NumChannels];
   logic [NumChannels-1:0] ok_q;
+  logic [NumChannels-1:0] next_ok_q;
+  logic [NumChannels-1:0] init_zero;
   logic [NumChannels-1:0] overflow;
   logic [NumChannels-1:0] starved;
   logic load;
+  logic load_next;
 
   assign load = load_i || resync_load;
+  assign load_next = (phase_d == ResyncLoad);
 
   for (genvar ch = 0; ch < NumChannels; ch++) begin : g_channel
     credit_t init_value;
@@ -108,10 +115,12 @@ module jtg_credit_port
     logic take;
     credit_t count_d;
     logic ok_d;
+    logic next_ok_d;
     logic over_d;
 
     assign returned = (return_valid_i && return_channel_i == channel_t'(ch)) ? sum_t'(return_count_i) : '0;
     assign init_value = credit_init_i[ch];
+    assign init_zero[ch] = (init_value == '0);
     assign ceiling = sum_t'(init_value);
     assign keep_sum = sum_t'(count_q[ch]) + returned;
     assign take_sum = sum_t'(count_q[ch]) + returned - 1'b1;
@@ -137,13 +146,21 @@ module jtg_credit_port
       end
     end
 
+    // zero test one cycle ahead, for a cycle that follows one without a choice
+    // The return of this cycle's transfer is counted here, one cycle before
+    // the counter applies it.
+    assign next_ok_d = (init_value != '0) && (load_next || ok_d
+        || (transfer_valid_i && transfer_channel_i == channel_t'(ch)));
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        count_q[ch] <= '0;
-        ok_q[ch]    <= 1'b0;
+        count_q[ch]   <= '0;
+        ok_q[ch]      <= 1'b0;
+        next_ok_q[ch] <= 1'b0;
       end else begin
-        count_q[ch] <= count_d;
-        ok_q[ch]    <= ok_d;
+        count_q[ch]   <= count_d;
+        ok_q[ch]      <= ok_d;
+        next_ok_q[ch] <= next_ok_d;
       end
     end
 
@@ -204,12 +221,26 @@ module jtg_credit_port
     end
   end
 
-  assign credit_ok_o = ok_q;
-  assign count_o     = count_q;
-  assign overflow_o  = overflow_q;
-  assign starved_o   = starved_q;
+  assign credit_ok_o      = ok_q;
+  assign credit_next_ok_o = next_ok_q;
+  assign count_o          = count_q;
+  assign overflow_o       = overflow_q;
+  assign starved_o        = starved_q;
+
+  // The early flag is checked only where the ceiling kept its zero test,
+  // because a write to CREDIT_INIT while idle is seen one cycle later.
+`ifndef SYNTHESIS
+  logic [NumChannels-1:0] init_zero_last_q;
+
+  always_ff @(posedge clk_i) begin
+    init_zero_last_q <= init_zero;
+  end
+`endif
 
   // handshakes and invariants
+  `JTG_ASSERT(NextOkPredictsOk,
+              !consume_valid_i && !load_i && init_zero == init_zero_last_q |=> ok_q == $past
+              (next_ok_q))
   `JTG_ASSERT(ConsumeNeedsCredit, consume_valid_i |-> ok_q[consume_channel_i])
   `JTG_ASSERT(NoConsumeWhileQuiesced, consume_valid_i |-> !quiesce_q)
   `JTG_ASSERT(QuiesceMatchesPhase, quiesce_q == (phase_q != ResyncIdle))

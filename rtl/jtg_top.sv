@@ -126,6 +126,7 @@ module jtg_top
   table_rsp_t stats_table_rsp[NUM_PORTS];
 
   logic [NumChannels-1:0] credit_ok[NUM_PORTS];
+  logic [NumChannels-1:0] credit_next_ok[NUM_PORTS];
   logic [NUM_PORTS-1:0] quiesce;
   logic [NUM_PORTS-1:0] consume_valid;
   channel_t consume_channel[NUM_PORTS];
@@ -242,6 +243,7 @@ module jtg_top
       .offer_i          (offer),
       .port_idle_i      (port_idle),
       .credit_ok_o      (credit_ok),
+      .credit_next_ok_o (credit_next_ok),
       .quiesce_o        (quiesce),
       .credit_count_o   (credit_count),
       .resync_phase_o   (resync_phase),

@@ -14,3 +14,7 @@ lint_off -rule UNUSEDPARAM -file "*/jtg_*pkg.sv"
 // The same for the synchronized reset, which the blocks take as an
 // asynchronous clear and the assertions read in "disable iff".
 lint_off -rule SYNCASYNCNET -file "*" -match "*u_reset_sync.second_q'"
+
+// The early credit flag is wired to a net of the top, where the pipelined
+// scheduler will take it. Until then nothing reads it.
+lint_off -rule UNUSEDSIGNAL -file "*/jtg_top.sv" -match "*'credit_next_ok'"

@@ -19,6 +19,7 @@ module jtg_credit_harness
     input  logic [NUM_PORTS-1:0][   NumChannels-1:0]                      offer_i,
     input  logic [NUM_PORTS-1:0]                                          port_idle_i,
     output logic [NUM_PORTS-1:0][   NumChannels-1:0]                      credit_ok_o,
+    output logic [NUM_PORTS-1:0][   NumChannels-1:0]                      credit_next_ok_o,
     output logic [NUM_PORTS-1:0]                                          quiesce_o,
     output logic [NUM_PORTS-1:0][   NumChannels-1:0][     CreditBits-1:0] credit_count_o,
     output logic [NUM_PORTS-1:0][               1:0]                      resync_phase_o,
@@ -33,6 +34,7 @@ module jtg_credit_harness
   channel_t consume_channel[NUM_PORTS];
   logic [NumChannels-1:0] offer[NUM_PORTS];
   logic [NumChannels-1:0] credit_ok[NUM_PORTS];
+  logic [NumChannels-1:0] credit_next_ok[NUM_PORTS];
   credit_t credit_count[NUM_PORTS][NumChannels];
   resync_phase_e resync_phase[NUM_PORTS];
 
@@ -42,6 +44,7 @@ module jtg_credit_harness
       consume_channel[p] = consume_channel_i[p];
       offer[p] = offer_i[p];
       credit_ok_o[p] = credit_ok[p];
+      credit_next_ok_o[p] = credit_next_ok[p];
       resync_phase_o[p] = resync_phase[p];
       for (int ch = 0; ch < NumChannels; ch++) begin
         credit_init[p][ch] = credit_init_i[p][ch];
@@ -70,6 +73,7 @@ module jtg_credit_harness
       .offer_i          (offer),
       .port_idle_i      (port_idle_i),
       .credit_ok_o      (credit_ok),
+      .credit_next_ok_o (credit_next_ok),
       .quiesce_o        (quiesce_o),
       .credit_count_o   (credit_count),
       .resync_phase_o   (resync_phase),
