@@ -11,11 +11,14 @@ Flow scheduler
 
 This section is the reviewed pipeline that the scheduler is being rebuilt to.
 The RTL has its six-entry holding set, its due compares by the sign of the
-difference and its sequence give-back at run stop. The registered queue heads,
-the split choice, the single cell store and the split formation are not built
-yet. Today's scheduler completes each queue head from its store's read data and
-chooses in the same cycle, which is the path that misses the clock (see the
-known issues).
+difference and its sequence give-back at run stop. The credit manager's
+``credit_next_ok`` and the builder's two-part descriptor and ``free_beats_o`` are
+built as described below, and a register stage in the top delays today's tag,
+length and sequence by one cycle until the scheduler reads its cell store after
+the commit. The registered queue heads, the split choice, the single cell store
+and the split formation are not built yet. Today's scheduler completes each
+queue head from its store's read data and chooses in the same cycle, which is
+the path that misses the clock (see the known issues).
 
 Every port has its own scheduler. It holds the port's wheel (coarse and fine
 slots), a wheel queue and a late queue for each of the eight channels, the
@@ -305,9 +308,11 @@ data straight into the header beat, computing the header check and the PRBS seed
 in that cycle, and launches the cell if the due test (made in ``c`` on the
 registered due) and the port allow. Otherwise it keeps the fields in the staged
 slot. The first-payload trailer term is computed one cycle later from the seed
-register. The builder replaces ``planned_free_o`` by ``free_beats_o``, the
-registered number of beats the port still has to present from the present
-cycle on (0 to 8).
+register. The builder gives ``free_beats_o``, the registered number of beats the
+port still has to present from the present cycle on (0 to 8), which replaces
+``planned_free_o`` once the scheduler forms paced dues from it. A cell waiting in
+the staged slot is not counted, because no commit takes place while the slot is
+full.
 
 Formation
 ~~~~~~~~~

@@ -7,26 +7,28 @@ module jtg_builder
 #(
     parameter int unsigned PORT = 0
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  time_word_t                  time_i,
-    input  time_word_t                  time_ahead_i,
-    input  time_t                       tx_corr_i,
-    input  cycle_t                      run_cycle_i,
-    input  logic                        running_i,
-    input  logic                        desc_valid_i,
-    input  cell_desc_t                  desc_i,
-    output logic                        desc_ready_o,
-    output logic         [BeatBits-1:0] tx_tdata_o,
-    output logic         [KeepBits-1:0] tx_tkeep_o,
-    output logic                        tx_tlast_o,
-    output logic                        tx_tvalid_o,
-    input  logic                        tx_tready_i,
-    output logic                        accept_valid_o,
-    output accept_info_t                accept_o,
-    output cycle_t                      planned_free_o,
-    output logic                        idle_o,
-    output tx_event_t                   tx_event_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  time_word_t                       time_i,
+    input  time_word_t                       time_ahead_i,
+    input  time_t                            tx_corr_i,
+    input  cycle_t                           run_cycle_i,
+    input  logic                             running_i,
+    input  logic                             desc_valid_i,
+    input  desc_commit_t                     desc_i,
+    input  desc_store_t                      desc_store_i,
+    output logic                             desc_ready_o,
+    output logic         [     BeatBits-1:0] tx_tdata_o,
+    output logic         [     KeepBits-1:0] tx_tkeep_o,
+    output logic                             tx_tlast_o,
+    output logic                             tx_tvalid_o,
+    input  logic                             tx_tready_i,
+    output logic                             accept_valid_o,
+    output accept_info_t                     accept_o,
+    output cycle_t                           planned_free_o,
+    output logic         [BeatCountBits-1:0] free_beats_o,
+    output logic                             idle_o,
+    output tx_event_t                        tx_event_o
 );
 
   localparam int unsigned BeatShift = $clog2(BeatBytes);
@@ -102,6 +104,7 @@ module jtg_builder
   endfunction
 
   logic                                               load;
+  logic                                               fill_q;
   logic                                               launch;
   logic                                               accept;
   logic                                               step;
@@ -118,6 +121,7 @@ module jtg_builder
   logic                                               staged_valid_q;
   staged_t                                            staged_d;
   staged_t                                            staged_q;
+  staged_t                                            staged_cell;
   logic                                               staged_due_ok_d;
   logic                                               staged_due_ok_q;
   logic          [HeaderCheckInBits-1:0]              new_header;
@@ -178,10 +182,10 @@ module jtg_builder
   tx_event_t                                          tx_event_q;
   beat_index_t                                        new_beats;
   logic          [                  1:0]              plan_launch;
+  beat_index_t   [                  1:0]              present_beats;
   plan_offset_t  [                  1:0]              plan_offset;
-  plan_offset_t  [                  1:0]              plan_offset_load;
   logic          [                  1:0][CycleHalf:0] plan_low;
-  logic          [                  1:0][CycleHalf:0] plan_low_load;
+  beat_index_t                                        free_beats_q;
 
   assign accept = tx_valid_q && tx_tready_i;
   assign step   = accept && !last_q;
@@ -239,8 +243,11 @@ module jtg_builder
   assign due_reached_new = due_within(desc_i.due, due_limit_q) || !running_i;
   assign due_reached_staged = due_within(staged_q.due, due_limit_q) || !running_i;
 
-  assign new_header = header_bytes(desc_i.tag, desc_i.length, desc_i.seq, desc_i.channel);
-  assign new_beats = beat_index_t'((desc_i.length + cell_len_t'(BeatBytes - 1)) >> BeatShift);
+  // store half of the descriptor, one cycle after the load
+  assign new_header = header_bytes(
+      desc_store_i.tag, desc_store_i.length, desc_store_i.seq, staged_q.channel
+  );
+  assign new_beats = beat_index_t'((desc_store_i.length + cell_len_t'(BeatBytes - 1)) >> BeatShift);
 
   always_comb begin
     for (int unsigned j = 0; j < HeaderCheckBits; j++) begin
@@ -248,23 +255,31 @@ module jtg_builder
     end
   end
 
+  // The store half goes straight to launch in the cycle it arrives and is
+  // kept in the staged slot for a later launch.
+  always_comb begin
+    staged_cell = staged_q;
+    if (fill_q) begin
+      staged_cell.tag = desc_store_i.tag;
+      staged_cell.length = desc_store_i.length;
+      staged_cell.seq = desc_store_i.seq;
+      staged_cell.check = new_check;
+      staged_cell.seed = prbs_seed(desc_store_i.tag, desc_store_i.seq);
+      staged_cell.beats = new_beats;
+      staged_cell.slot = trailer_slot_t'((desc_store_i.length - cell_len_t'(TrailerBytes)) >> 2);
+    end
+  end
+
   // staged slot
   always_comb begin
     staged_valid_d = staged_valid_q;
-    staged_d = staged_q;
+    staged_d = staged_cell;
     staged_due_ok_d = staged_due_ok_q || due_reached_staged;
     if (load) begin
       staged_valid_d = 1'b1;
       staged_d.flow = desc_i.flow;
-      staged_d.tag = desc_i.tag;
       staged_d.channel = desc_i.channel;
-      staged_d.length = desc_i.length;
-      staged_d.seq = desc_i.seq;
       staged_d.due = desc_i.due;
-      staged_d.check = new_check;
-      staged_d.seed = prbs_seed(desc_i.tag, desc_i.seq);
-      staged_d.beats = new_beats;
-      staged_d.slot = trailer_slot_t'((desc_i.length - cell_len_t'(TrailerBytes)) >> 2);
       staged_due_ok_d = due_reached_new;
     end else if (launch) begin
       staged_valid_d = 1'b0;
@@ -275,14 +290,16 @@ module jtg_builder
     if (!rst_ni) begin
       staged_valid_q  <= 1'b0;
       staged_due_ok_q <= 1'b0;
+      fill_q          <= 1'b0;
     end else begin
       staged_valid_q  <= staged_valid_d;
       staged_due_ok_q <= staged_due_ok_d;
+      fill_q          <= load;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (load) begin
+    if (load || fill_q) begin
       staged_q <= staged_d;
     end
   end
@@ -301,7 +318,7 @@ module jtg_builder
   always_comb begin
     for (int unsigned j = 0; j < CrcBits; j++) begin
       crc_next[j] = ^({crc_q, presented} & CrcBeatRows[j]);
-      first_tail[j] = ^(staged_q.seed & FirstPayloadRows[j]);
+      first_tail[j] = ^(state_q & FirstPayloadRows[j]);
       header_tail[j] = HeaderTailInit[j] ^ (^(presented & HeaderFieldMask & HeaderTailRows[j]));
     end
     for (int unsigned s = 0; s < TrailerSlots; s++) begin
@@ -315,8 +332,12 @@ module jtg_builder
   // trailer of the beat after the presented one
   // A two-beat cell takes its trailer from the first beat as presented, so
   // the stamp accepted in this cycle is folded in here. Longer cells fold it
-  // through crc_q, which the first-beat accept loads.
-  assign trailer = crc32_final(first_q ? (header_tail ^ tail_q) : (shift_options[slot_q] ^ tail_q));
+  // through crc_q, which the first-beat accept loads. The first payload term
+  // is formed from the seed in state_q while the first beat is presented,
+  // which keeps it off the cycle that computes the seed.
+  assign trailer = crc32_final(
+      first_q ? (header_tail ^ first_tail) : (shift_options[slot_q] ^ tail_q)
+  );
 
   always_comb begin
     last_keep = low_bytes({slot_q, 2'b00} + 6'(TrailerBytes));
@@ -345,19 +366,18 @@ module jtg_builder
       first_d = 1'b1;
       last_d = 1'b0;
       beat_d = '0;
-      beats_d = staged_q.beats;
-      slot_d = staged_q.slot;
-      flow_d = staged_q.flow;
-      due_d = staged_q.due;
-      length_d = staged_q.length;
+      beats_d = staged_cell.beats;
+      slot_d = staged_cell.slot;
+      flow_d = staged_cell.flow;
+      due_d = staged_cell.due;
+      length_d = staged_cell.length;
       data_d = '0;
       data_d[HeaderCheckInBits-1:0] =
-          header_bytes(staged_q.tag, staged_q.length, staged_q.seq, staged_q.channel);
-      data_d[HdrCheckByte*8+:HeaderCheckBits] = staged_q.check;
+          header_bytes(staged_cell.tag, staged_cell.length, staged_cell.seq, staged_cell.channel);
+      data_d[HdrCheckByte*8+:HeaderCheckBits] = staged_cell.check;
       keep_d = '1;
       crc_d = Crc32Init;
-      state_d = staged_q.seed;
-      tail_d = first_tail;
+      state_d = staged_cell.seed;
     end else if (step) begin
       first_d = 1'b0;
       beat_d  = beat_q + 1'b1;
@@ -410,26 +430,23 @@ module jtg_builder
   // started when the port frees.
   // The low half is registered for both outcomes of tready, which arrives
   // late from the link, and a registered tready picks one after the flops.
-  // A load finds the slot empty, so the sums with and without a new cell are
-  // both formed and the load picks one, to keep the descriptor handshake off
-  // the adders.
+  // The cell loaded in a cycle is not counted there, because the slot is
+  // still full in the cycle after, where no cell can be chosen.
   always_comb begin
     for (int unsigned ready = 0; ready < 2; ready++) begin
       plan_launch[ready] = staged_valid_q && staged_due_ok_q
                         && (!tx_valid_q || (last_q && ready == 1));
-      plan_offset[ready] = plan_offset_t'(1);
+      present_beats[ready] = '0;
       if (plan_launch[ready]) begin
-        plan_offset[ready] += plan_offset_t'(staged_q.beats);
+        present_beats[ready] = staged_cell.beats;
       end else if (tx_valid_q && !(last_q && ready == 1)) begin
-        plan_offset[ready] += plan_offset_t'(beats_q - beat_q - beat_index_t'(ready));
+        present_beats[ready] = beats_q - beat_q - beat_index_t'(ready);
       end
-      plan_offset_load[ready] = plan_offset[ready] + plan_offset_t'(new_beats);
+      plan_offset[ready] = plan_offset_t'(1) + plan_offset_t'(present_beats[ready]);
       if (staged_valid_q && !plan_launch[ready]) begin
-        plan_offset[ready] += plan_offset_t'(staged_q.beats);
+        plan_offset[ready] += plan_offset_t'(staged_cell.beats);
       end
       plan_low[ready] = {1'b0, run_cycle_i[CycleHalf-1:0]} + (CycleHalf + 1)'(plan_offset[ready]);
-      plan_low_load[ready] = {1'b0, run_cycle_i[CycleHalf-1:0]}
-          + (CycleHalf + 1)'(plan_offset_load[ready]);
     end
   end
 
@@ -446,6 +463,7 @@ module jtg_builder
       plan_high_carry_q <= '0;
       plan_low_q <= '0;
       plan_ready_q <= 1'b0;
+      free_beats_q <= '0;
     end else begin
       accept_valid_q <= accept && first_q;
       if (accept && first_q) begin
@@ -459,10 +477,9 @@ module jtg_builder
       tx_event_q.length <= length_q;
       tx_event_q.dropped <= 1'b0;
       tx_event_q.credit_overflow <= 1'b0;
-      for (int unsigned ready = 0; ready < 2; ready++) begin
-        plan_low_q[ready] <= load ? plan_low_load[ready] : plan_low[ready];
-      end
+      plan_low_q <= plan_low;
       plan_ready_q <= tx_tready_i;
+      free_beats_q <= present_beats[tx_tready_i];
       plan_high_plain_q <= run_cycle_i[CycleBits-1:CycleHalf];
       plan_high_carry_q <= run_cycle_i[CycleBits-1:CycleHalf] + 1'b1;
     end
@@ -490,6 +507,7 @@ module jtg_builder
   end
 
   assign planned_free_o = cycle_join(planned_free);
+  assign free_beats_o   = free_beats_q;
 
   // stream rules
   `JTG_ASSERT_STATIC(PortInRange, PORT < MaxPorts)
@@ -511,13 +529,16 @@ module jtg_builder
               (tx_corr_i), time_i.epoch})
   `JTG_ASSERT(TimeAheadInStep, time_ahead_i.cycle == time_i.cycle + 1'b1)
   `JTG_ASSERT(NotBeforeDue, tx_tvalid_o && first_q && running_i |-> !slip_now[CycleBits-1])
+  `JTG_ASSERT(FreeBeatsLeft, free_beats_o == (tx_valid_q ? beats_q - beat_q : '0))
 
   // descriptor handshake
   `JTG_ASSERT(
       DescriptorLengthLegal,
-      load |-> desc_i.length >= cell_len_t'(MinCellBytes) && desc_i.length <= cell_len_t'(MaxCellBytes) && desc_i.length[1:0] == '0)
+      fill_q |-> desc_store_i.length >= cell_len_t'(MinCellBytes) && desc_store_i.length <= cell_len_t'(MaxCellBytes) && desc_store_i.length[1:0] == '0)
   `JTG_ASSERT(DescriptorKnown, desc_valid_i |-> !$isunknown(desc_i))
+  `JTG_ASSERT(StoreHalfKnown, fill_q |-> !$isunknown(desc_store_i))
   `JTG_ASSERT(LaunchOnlyWhenStaged, launch |-> !load)
+  `JTG_ASSERT(NoLoadWhileFilling, fill_q |-> !load && staged_valid_q)
   `JTG_ASSERT(SilentAfterIdle, idle_o |=> !tx_tvalid_o)
   `JTG_ASSERT_KNOWN(ControlKnown, {desc_ready_o, tx_tvalid_o, accept_valid_o, idle_o,
                                    tx_event_o.cell_valid})

@@ -155,6 +155,20 @@ package jtg_pkg;
     cycle_t      due;
   } cell_desc_t;
 
+  // builder descriptor, in the commit cycle
+  typedef struct packed {
+    logic [15:0] flow;
+    channel_t    channel;
+    cycle_t      due;
+  } desc_commit_t;
+
+  // builder descriptor, from the cell store one cycle after the commit
+  typedef struct packed {
+    tag_t      tag;
+    cell_len_t length;
+    seq_t      seq;
+  } desc_store_t;
+
   // builder to scheduler, one per accepted first beat
   typedef struct packed {
     logic [15:0] flow;

@@ -255,11 +255,14 @@ module jtg_top
   // transmit and receive ports
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     cell_desc_t desc;
+    desc_commit_t desc_commit;
+    desc_store_t desc_store_q;
     logic desc_valid;
     logic desc_ready;
     logic accept_valid;
     accept_info_t accept;
     cycle_t planned_free;
+    logic [BeatCountBits-1:0] free_beats;
     logic builder_idle;
     tx_event_t builder_tx_event;
     tx_event_t sched_tx_event;
@@ -298,6 +301,21 @@ module jtg_top
         .table_rsp_o      (sched_table_rsp[p])
     );
 
+    // Adapter that goes when the scheduler reads its cell store after the
+    // commit: tag, length and sequence reach the builder one cycle late, as
+    // the store will give them.
+    always_comb begin
+      desc_commit.flow    = desc.flow;
+      desc_commit.channel = desc.channel;
+      desc_commit.due     = desc.due;
+    end
+
+    always_ff @(posedge clk_i) begin
+      desc_store_q.tag    <= desc.tag;
+      desc_store_q.length <= desc.length;
+      desc_store_q.seq    <= desc.seq;
+    end
+
     jtg_builder #(
         .PORT(p)
     ) u_builder (
@@ -309,7 +327,8 @@ module jtg_top
         .run_cycle_i   (run_cycle[p]),
         .running_i     (running[p]),
         .desc_valid_i  (desc_valid),
-        .desc_i        (desc),
+        .desc_i        (desc_commit),
+        .desc_store_i  (desc_store_q),
         .desc_ready_o  (desc_ready),
         .tx_tdata_o    (tx_tdata_o[p]),
         .tx_tkeep_o    (tx_tkeep_o[p]),
@@ -319,6 +338,7 @@ module jtg_top
         .accept_valid_o(accept_valid),
         .accept_o      (accept),
         .planned_free_o(planned_free),
+        .free_beats_o  (free_beats),
         .idle_o        (builder_idle),
         .tx_event_o    (builder_tx_event)
     );

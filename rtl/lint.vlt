@@ -15,6 +15,8 @@ lint_off -rule UNUSEDPARAM -file "*/jtg_*pkg.sv"
 // asynchronous clear and the assertions read in "disable iff".
 lint_off -rule SYNCASYNCNET -file "*" -match "*u_reset_sync.second_q'"
 
-// The early credit flag is wired to a net of the top, where the pipelined
-// scheduler will take it. Until then nothing reads it.
+// The early credit flag and the builder's free beats are wired to nets of
+// the top, where the pipelined scheduler will take them. Until then nothing
+// reads them.
 lint_off -rule UNUSEDSIGNAL -file "*/jtg_top.sv" -match "*'credit_next_ok'"
+lint_off -rule UNUSEDSIGNAL -file "*/jtg_top.sv" -match "*'free_beats'"

@@ -28,11 +28,11 @@ module jtg_builder_verifier_harness
     // descriptor
     input  logic             desc_valid_i,
     input  logic      [15:0] desc_flow_i,
-    input  tag_t             desc_tag_i,
     input  channel_t         desc_channel_i,
-    input  cell_len_t        desc_length_i,
-    input  seq_t             desc_seq_i,
     input  cycle_t           desc_due_i,
+    input  tag_t             store_tag_i,
+    input  cell_len_t        store_length_i,
+    input  seq_t             store_seq_i,
     output logic             desc_ready_o,
 
     // transmitter
@@ -45,6 +45,7 @@ module jtg_builder_verifier_harness
     output logic   [                 15:0] accept_flow_o,
     output cycle_t                         accept_slip_o,
     output cycle_t                         planned_free_o,
+    output logic   [    BeatCountBits-1:0] free_beats_o,
     output logic                           idle_o,
     output logic   [$bits(tx_event_t)-1:0] tx_event_o,
 
@@ -69,7 +70,8 @@ module jtg_builder_verifier_harness
   time_word_t   ahead_q;
   time_t        steps_q      [StepHistory];
   time_t        ahead_steps_q[StepHistory];
-  cell_desc_t   desc;
+  desc_commit_t desc;
+  desc_store_t  desc_store;
   accept_info_t accept;
   tx_event_t    tx_event;
   rx_record_t   record;
@@ -114,11 +116,11 @@ module jtg_builder_verifier_harness
 
   always_comb begin
     desc.flow = desc_flow_i;
-    desc.tag = desc_tag_i;
     desc.channel = desc_channel_i;
-    desc.length = desc_length_i;
-    desc.seq = desc_seq_i;
     desc.due = desc_due_i;
+    desc_store.tag = store_tag_i;
+    desc_store.length = store_length_i;
+    desc_store.seq = store_seq_i;
   end
 
   jtg_builder #(
@@ -133,6 +135,7 @@ module jtg_builder_verifier_harness
       .running_i,
       .desc_valid_i,
       .desc_i      (desc),
+      .desc_store_i(desc_store),
       .desc_ready_o,
       .tx_tdata_o,
       .tx_tkeep_o,
@@ -142,6 +145,7 @@ module jtg_builder_verifier_harness
       .accept_valid_o,
       .accept_o    (accept),
       .planned_free_o,
+      .free_beats_o,
       .idle_o,
       .tx_event_o  (tx_event)
   );

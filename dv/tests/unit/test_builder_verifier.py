@@ -178,6 +178,10 @@ class Bench:
     accepted: list = field(default_factory=list)
     presented_first: list = field(default_factory=list)
     planned: dict = field(default_factory=dict)
+    free_beats: list = field(default_factory=list)
+    filling: Descriptor = None
+    cells_sent: int = 0
+    beats_sent: int = 0
     accept_reports: list = field(default_factory=list)
     tx_events: list = field(default_factory=list)
     rx_queue: deque = field(default_factory=deque)
@@ -201,8 +205,8 @@ class Bench:
         dut.tx_corr_i.value = self.tx_corr & MASK64
         dut.rx_corr_i.value = self.rx_corr & MASK64
         dut.desc_valid_i.value = 0
-        for name in ("desc_flow_i", "desc_tag_i", "desc_channel_i", "desc_length_i",
-                     "desc_seq_i", "desc_due_i"):
+        for name in ("desc_flow_i", "desc_channel_i", "desc_due_i", "store_tag_i", "store_length_i",
+                     "store_seq_i"):
             getattr(dut, name).value = 0
         dut.tx_tready_i.value = 0
         dut.init_done_i.value = 0
@@ -249,6 +253,12 @@ class Bench:
             self.events.append((n, event))
         self.planned[n] = dut.planned_free_o.value.to_unsigned()
 
+        # beats still to present from this cycle on
+        expected_free = 0
+        if dut.tx_tvalid_o.value:
+            expected_free = beat_count(self.transfers[self.cells_sent].length) - self.beats_sent
+        self.free_beats.append((n, dut.free_beats_o.value.to_unsigned(), expected_free))
+
         # time base steps
         if self.step_requests and self.step_requests[0][0] <= n:
             _, value = self.step_requests.popleft()
@@ -257,20 +267,28 @@ class Bench:
         else:
             dut.step_i.value = 0
 
-        # descriptor
+        # descriptor: flow, channel and due in the load cycle, the store half
+        # one cycle later, and other values on the store half otherwise
+        if self.filling:
+            dut.store_tag_i.value = self.filling.tag
+            dut.store_length_i.value = self.filling.length
+            dut.store_seq_i.value = self.filling.seq
+        else:
+            dut.store_tag_i.value = random.getrandbits(16)
+            dut.store_length_i.value = random.choice(LENGTHS)
+            dut.store_seq_i.value = random.getrandbits(32)
+        self.filling = None
         if self.descriptors:
             desc = self.descriptors[0]
             desc.due = n + desc.due_lead
             dut.desc_valid_i.value = 1
             dut.desc_flow_i.value = desc.flow
-            dut.desc_tag_i.value = desc.tag
             dut.desc_channel_i.value = desc.channel
-            dut.desc_length_i.value = desc.length
-            dut.desc_seq_i.value = desc.seq
             dut.desc_due_i.value = desc.due
             if dut.desc_ready_o.value:
                 desc.cycle = n
                 self.transfers.append(self.descriptors.popleft())
+                self.filling = desc
         else:
             dut.desc_valid_i.value = 0
 
@@ -286,6 +304,8 @@ class Bench:
             if ready:
                 self.accepted.append((n, data, keep, last, self.sending_first))
                 self.sending_first = last
+                self.beats_sent = 0 if last else self.beats_sent + 1
+                self.cells_sent += int(last)
                 if self.forward_rule:
                     self.forward_rule(self, n, data, keep, last)
 
@@ -375,6 +395,11 @@ class Bench:
             assert cycle == accept_cycle + 1 and tx_event["length"] == desc.length, (index, tx_event)
         assert len(self.accept_reports) == len(cells)
         assert len(self.tx_events) == len(cells)
+
+        # free beats in every cycle
+        wrong = [entry for entry in self.free_beats if entry[1] != entry[2]]
+        assert not wrong, wrong[:5]
+        assert max(entry[1] for entry in self.free_beats) > 0
 
     # receive reference
 
@@ -687,3 +712,4 @@ async def test_path_faults(dut):
     expected = bench.check_receive()
     kinds = {(e["header_error"], e["framing_error"], e["crc_error"]) for e, _ in expected}
     assert len(kinds) >= 3, kinds
+
