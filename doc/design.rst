@@ -558,7 +558,8 @@ lag of a cell behind ``now`` up to that distance, including lags beyond 2^31
 cycles. The difference is split into 24-bit halves ahead of the register, with
 both high differences formed and one picked by the low borrow. The eligibility
 bits compare against the registers ``now + 3`` and ``now + 4``, which wrap with
-the run cycle.
+the run cycle. The builder's due test takes the sign of ``limit - due`` in the
+same way, with the limit registered as the previous run cycle plus 3.
 
 A formal property checks the compare functions with free 51-bit signed values
 ``A`` and ``B`` less than 2^47 apart: ``cycle_lt(A mod 2^48, B mod 2^48)`` equals

@@ -186,13 +186,6 @@ Verification
        simulator runs every set, among them the eight-port sets of
        ``test_top_rx_misdelivery`` and ``test_top_rx_snapshot`` and the
        512-flow set of ``test_top_reset``.
-   * - The builder's due test is an unsigned compare
-     - It compares the 48-bit due with the run cycle plus 3 as unsigned words.
-       Near run cycle 2^48 (about 8.5 days into a run) the limit wraps before
-       the due, and a cell due in the last cycles before the wrap is held back
-       until the counter comes round again. The scheduler's compares take the
-       sign of the modular difference and are proved by ``make formal``
-       (``jtg_sched_compare``), but no simulation reaches such lags.
    * - Review rows P4, P9, P10 and P11 have no test
      - They concern the registered queue heads and the split choice, which are
        not built yet.

@@ -342,6 +342,12 @@ Corner cases
        from two credits, and around the ``LOAD`` cycle with and without a drain
        phase. ``credit_next_ok_o`` of every cycle without a choice is compared
        with the model's counter of the next cycle, here and in the random test.
+   * - A due and the run cycle on both sides of 2^47 and 2^48
+     - ``test_due_across_2_47`` and ``test_due_across_2_48`` of
+       ``test_builder_verifier`` start the run cycle 90 cycles before each
+       boundary and load cells before it that are due after it. Every first beat
+       must be presented at its due or when the port frees, as in the other
+       builder tests.
 
 Measured targets
 ----------------

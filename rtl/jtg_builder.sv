@@ -222,15 +222,21 @@ module jtg_builder
   // due check one cycle ahead
   // A staged cell may start in the next cycle when its due cycle is at most
   // the run cycle after that, that is the current run cycle plus 2. The limit
-  // is registered from the run cycle before, which counts up by one, and the
-  // compare is split in halves because synthesis builds 48-bit compares as
-  // ripple chains. After the run stops the run cycle may hold, so a chosen
-  // cell then starts as soon as the port is free.
+  // is registered from the run cycle before, which counts up by one. The due
+  // is within the limit when bit 47 of limit - due is clear, which holds
+  // across 2^47 and 2^48. The difference is split in halves because synthesis
+  // builds 48-bit subtractions as ripple chains. After the run stops the run
+  // cycle may hold, so a chosen cell then starts as soon as the port is free.
   function automatic logic due_within(cycle_t due, cycle_split_t limit);
     cycle_half_t limit_high;
+    cycle_half_t high_plain;
+    cycle_half_t high_borrow;
+    logic borrow;
     limit_high = limit.carry ? limit.high_carry : limit.high_plain;
-    return (due[CycleBits-1:CycleHalf] < limit_high)
-        || ((due[CycleBits-1:CycleHalf] == limit_high) && (due[CycleHalf-1:0] <= limit.low));
+    borrow = limit.low < due[CycleHalf-1:0];
+    high_plain = limit_high - due[CycleBits-1:CycleHalf];
+    high_borrow = limit_high + ~due[CycleBits-1:CycleHalf];
+    return !(borrow ? high_borrow[CycleHalf-1] : high_plain[CycleHalf-1]);
   endfunction
 
   always_ff @(posedge clk_i) begin
@@ -530,6 +536,17 @@ module jtg_builder
   `JTG_ASSERT(TimeAheadInStep, time_ahead_i.cycle == time_i.cycle + 1'b1)
   `JTG_ASSERT(NotBeforeDue, tx_tvalid_o && first_q && running_i |-> !slip_now[CycleBits-1])
   `JTG_ASSERT(FreeBeatsLeft, free_beats_o == (tx_valid_q ? beats_q - beat_q : '0))
+
+  // due test by the sign of the whole difference
+`ifndef SYNTHESIS
+  cycle_t due_distance;
+  logic   due_late;
+
+  assign due_distance = cycle_join(due_limit_q) - desc_i.due;
+  assign due_late = due_distance[CycleBits-1];
+`endif
+
+  `JTG_ASSERT(DueTestBySign, desc_valid_i && running_i |-> due_reached_new == !due_late)
 
   // descriptor handshake
   `JTG_ASSERT(

@@ -16,6 +16,7 @@ module jtg_builder_verifier_harness
     input  logic   step_i,
     input  time_t  step_value_i,
     input  logic   running_i,
+    input  cycle_t run_base_i,
     output cycle_t time_cycle_o,
     output time_t  time_now_o,
     output epoch_t time_epoch_o,
@@ -72,6 +73,7 @@ module jtg_builder_verifier_harness
   time_t        ahead_steps_q[StepHistory];
   desc_commit_t desc;
   desc_store_t  desc_store;
+  cycle_t       run_cycle;
   accept_info_t accept;
   tx_event_t    tx_event;
   rx_record_t   record;
@@ -123,6 +125,9 @@ module jtg_builder_verifier_harness
     desc_store.seq = store_seq_i;
   end
 
+  // run cycles from a chosen base, to cross 2^47 and 2^48
+  assign run_cycle = time_q.cycle + run_base_i;
+
   jtg_builder #(
       .PORT(PORT)
   ) u_builder (
@@ -131,7 +136,7 @@ module jtg_builder_verifier_harness
       .time_i      (time_q),
       .time_ahead_i(ahead_q),
       .tx_corr_i,
-      .run_cycle_i (time_q.cycle),
+      .run_cycle_i (run_cycle),
       .running_i,
       .desc_valid_i,
       .desc_i      (desc),

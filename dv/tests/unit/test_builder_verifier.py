@@ -30,6 +30,7 @@ TIMEOUT_S = 600
 
 MASK8 = 0xFF
 MASK31 = 0x7FFF_FFFF
+MASK48 = (1 << 48) - 1
 MASK64 = (1 << 64) - 1
 LATENCY_MAX = (1 << 40) - 1
 BEAT_BYTES = 32
@@ -169,6 +170,7 @@ class Bench:
     flows_per_port: int
     tx_corr: int = 0
     rx_corr: int = 0
+    run_base: int = 0  # run cycle of time cycle 0
     cycle: int = 0
     times: dict = field(default_factory=dict)
     ready_rule: object = None
@@ -202,6 +204,7 @@ class Bench:
         dut.step_i.value = 0
         dut.step_value_i.value = 0
         dut.running_i.value = 1
+        dut.run_base_i.value = self.run_base & MASK48
         dut.tx_corr_i.value = self.tx_corr & MASK64
         dut.rx_corr_i.value = self.rx_corr & MASK64
         dut.desc_valid_i.value = 0
@@ -251,7 +254,7 @@ class Bench:
         event = unpack(dut.rx_event_o.value.to_unsigned(), EVENT_FIELDS)
         if event["cell_valid"]:
             self.events.append((n, event))
-        self.planned[n] = dut.planned_free_o.value.to_unsigned()
+        self.planned[n] = (dut.planned_free_o.value.to_unsigned() - self.run_base) & MASK48
 
         # beats still to present from this cycle on
         expected_free = 0
@@ -284,7 +287,7 @@ class Bench:
             dut.desc_valid_i.value = 1
             dut.desc_flow_i.value = desc.flow
             dut.desc_channel_i.value = desc.channel
-            dut.desc_due_i.value = desc.due
+            dut.desc_due_i.value = (desc.due + self.run_base) & MASK48
             if dut.desc_ready_o.value:
                 desc.cycle = n
                 self.transfers.append(self.descriptors.popleft())
@@ -713,3 +716,38 @@ async def test_path_faults(dut):
     kinds = {(e["header_error"], e["framing_error"], e["crc_error"]) for e, _ in expected}
     assert len(kinds) >= 3, kinds
 
+
+async def run_across(dut, boundary):
+    rng = random.Random(boundary.bit_length())
+    bench = make_bench(dut)
+    bench.run_base = boundary - 90
+    crossing = 90
+    await bench.start()
+    # cells loaded shortly before the crossing are due after it
+    for index in range(70):
+        while bench.descriptors:
+            await FallingEdge(dut.clk_i)
+        lead = rng.choice([-3, 0, 1, 2, 3, 5, 9, 17])
+        if crossing - 50 <= bench.cycle < crossing - 26:
+            lead = rng.choice([0, 1, 2])
+        elif crossing - 26 <= bench.cycle < crossing - 2:
+            lead = 30
+        bench.descriptors.append(Descriptor(
+            flow=index, tag=own_tag(bench, rng), length=rng.choice(LENGTHS), seq=rng.getrandbits(32),
+            channel=rng.randrange(8), due_lead=lead))
+    await bench.run_until_idle()
+    bench.check_transmit(tready_always=True)
+    assert any(desc.cycle < crossing and desc.due >= crossing + 4 for desc in bench.transfers)
+    assert any(desc.cycle >= crossing for desc in bench.transfers)
+
+
+@cocotb.test()
+async def test_due_across_2_47(dut):
+    """Due cycles and run cycles on both sides of 2^47."""
+    await run_across(dut, 1 << 47)
+
+
+@cocotb.test()
+async def test_due_across_2_48(dut):
+    """Due cycles past 2^48 wrap to zero while the run cycle has not."""
+    await run_across(dut, 1 << 48)
