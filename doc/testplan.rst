@@ -336,6 +336,18 @@ Corner cases
        with four credits, and again while every return is held back. In
        ``test_top_full_ports`` all 256 flows of port 1 fall due in one cycle on a
        channel with 16 credits while every return is held back until run cycle 900.
+   * - A credit return in each cycle around a choice and around a resync load
+     - ``test_credit_next_ok_positions`` of ``test_credit`` transfers a return in
+       every cycle from ``c - 4`` to ``c + 3`` around a choice in ``c`` from one and
+       from two credits, and around the ``LOAD`` cycle with and without a drain
+       phase. ``credit_next_ok_o`` of every cycle without a choice is compared
+       with the model's counter of the next cycle, here and in the random test.
+   * - A due and the run cycle on both sides of 2^47 and 2^48
+     - ``test_due_across_2_47`` and ``test_due_across_2_48`` of
+       ``test_builder_verifier`` start the run cycle 90 cycles before each
+       boundary and load cells before it that are due after it. Every first beat
+       must be presented at its due or when the port frees, as in the other
+       builder tests.
 
 Measured targets
 ----------------

@@ -30,6 +30,7 @@ TIMEOUT_S = 600
 
 MASK8 = 0xFF
 MASK31 = 0x7FFF_FFFF
+MASK48 = (1 << 48) - 1
 MASK64 = (1 << 64) - 1
 LATENCY_MAX = (1 << 40) - 1
 BEAT_BYTES = 32
@@ -169,6 +170,7 @@ class Bench:
     flows_per_port: int
     tx_corr: int = 0
     rx_corr: int = 0
+    run_base: int = 0  # run cycle of time cycle 0
     cycle: int = 0
     times: dict = field(default_factory=dict)
     ready_rule: object = None
@@ -178,6 +180,10 @@ class Bench:
     accepted: list = field(default_factory=list)
     presented_first: list = field(default_factory=list)
     planned: dict = field(default_factory=dict)
+    free_beats: list = field(default_factory=list)
+    filling: Descriptor = None
+    cells_sent: int = 0
+    beats_sent: int = 0
     accept_reports: list = field(default_factory=list)
     tx_events: list = field(default_factory=list)
     rx_queue: deque = field(default_factory=deque)
@@ -198,11 +204,12 @@ class Bench:
         dut.step_i.value = 0
         dut.step_value_i.value = 0
         dut.running_i.value = 1
+        dut.run_base_i.value = self.run_base & MASK48
         dut.tx_corr_i.value = self.tx_corr & MASK64
         dut.rx_corr_i.value = self.rx_corr & MASK64
         dut.desc_valid_i.value = 0
-        for name in ("desc_flow_i", "desc_tag_i", "desc_channel_i", "desc_length_i",
-                     "desc_seq_i", "desc_due_i"):
+        for name in ("desc_flow_i", "desc_channel_i", "desc_due_i", "store_tag_i", "store_length_i",
+                     "store_seq_i"):
             getattr(dut, name).value = 0
         dut.tx_tready_i.value = 0
         dut.init_done_i.value = 0
@@ -247,7 +254,13 @@ class Bench:
         event = unpack(dut.rx_event_o.value.to_unsigned(), EVENT_FIELDS)
         if event["cell_valid"]:
             self.events.append((n, event))
-        self.planned[n] = dut.planned_free_o.value.to_unsigned()
+        self.planned[n] = (dut.planned_free_o.value.to_unsigned() - self.run_base) & MASK48
+
+        # beats still to present from this cycle on
+        expected_free = 0
+        if dut.tx_tvalid_o.value:
+            expected_free = beat_count(self.transfers[self.cells_sent].length) - self.beats_sent
+        self.free_beats.append((n, dut.free_beats_o.value.to_unsigned(), expected_free))
 
         # time base steps
         if self.step_requests and self.step_requests[0][0] <= n:
@@ -257,20 +270,28 @@ class Bench:
         else:
             dut.step_i.value = 0
 
-        # descriptor
+        # descriptor: flow, channel and due in the load cycle, the store half
+        # one cycle later, and other values on the store half otherwise
+        if self.filling:
+            dut.store_tag_i.value = self.filling.tag
+            dut.store_length_i.value = self.filling.length
+            dut.store_seq_i.value = self.filling.seq
+        else:
+            dut.store_tag_i.value = random.getrandbits(16)
+            dut.store_length_i.value = random.choice(LENGTHS)
+            dut.store_seq_i.value = random.getrandbits(32)
+        self.filling = None
         if self.descriptors:
             desc = self.descriptors[0]
             desc.due = n + desc.due_lead
             dut.desc_valid_i.value = 1
             dut.desc_flow_i.value = desc.flow
-            dut.desc_tag_i.value = desc.tag
             dut.desc_channel_i.value = desc.channel
-            dut.desc_length_i.value = desc.length
-            dut.desc_seq_i.value = desc.seq
-            dut.desc_due_i.value = desc.due
+            dut.desc_due_i.value = (desc.due + self.run_base) & MASK48
             if dut.desc_ready_o.value:
                 desc.cycle = n
                 self.transfers.append(self.descriptors.popleft())
+                self.filling = desc
         else:
             dut.desc_valid_i.value = 0
 
@@ -286,6 +307,8 @@ class Bench:
             if ready:
                 self.accepted.append((n, data, keep, last, self.sending_first))
                 self.sending_first = last
+                self.beats_sent = 0 if last else self.beats_sent + 1
+                self.cells_sent += int(last)
                 if self.forward_rule:
                     self.forward_rule(self, n, data, keep, last)
 
@@ -375,6 +398,11 @@ class Bench:
             assert cycle == accept_cycle + 1 and tx_event["length"] == desc.length, (index, tx_event)
         assert len(self.accept_reports) == len(cells)
         assert len(self.tx_events) == len(cells)
+
+        # free beats in every cycle
+        wrong = [entry for entry in self.free_beats if entry[1] != entry[2]]
+        assert not wrong, wrong[:5]
+        assert max(entry[1] for entry in self.free_beats) > 0
 
     # receive reference
 
@@ -687,3 +715,39 @@ async def test_path_faults(dut):
     expected = bench.check_receive()
     kinds = {(e["header_error"], e["framing_error"], e["crc_error"]) for e, _ in expected}
     assert len(kinds) >= 3, kinds
+
+
+async def run_across(dut, boundary):
+    rng = random.Random(boundary.bit_length())
+    bench = make_bench(dut)
+    bench.run_base = boundary - 90
+    crossing = 90
+    await bench.start()
+    # cells loaded shortly before the crossing are due after it
+    for index in range(70):
+        while bench.descriptors:
+            await FallingEdge(dut.clk_i)
+        lead = rng.choice([-3, 0, 1, 2, 3, 5, 9, 17])
+        if crossing - 50 <= bench.cycle < crossing - 26:
+            lead = rng.choice([0, 1, 2])
+        elif crossing - 26 <= bench.cycle < crossing - 2:
+            lead = 30
+        bench.descriptors.append(Descriptor(
+            flow=index, tag=own_tag(bench, rng), length=rng.choice(LENGTHS), seq=rng.getrandbits(32),
+            channel=rng.randrange(8), due_lead=lead))
+    await bench.run_until_idle()
+    bench.check_transmit(tready_always=True)
+    assert any(desc.cycle < crossing and desc.due >= crossing + 4 for desc in bench.transfers)
+    assert any(desc.cycle >= crossing for desc in bench.transfers)
+
+
+@cocotb.test()
+async def test_due_across_2_47(dut):
+    """Due cycles and run cycles on both sides of 2^47."""
+    await run_across(dut, 1 << 47)
+
+
+@cocotb.test()
+async def test_due_across_2_48(dut):
+    """Due cycles past 2^48 wrap to zero while the run cycle has not."""
+    await run_across(dut, 1 << 48)
