@@ -401,6 +401,21 @@ def test_flow_write_drops_cell():
     assert sent[:4] == [(0, 64, 0), (1, 64, 10), (100, 128, 22), (101, 128, 30)]
 
 
+def test_no_choice_in_the_cycle_after_a_drop():
+    # flow 0's stale cell is dropped in 18; flow 1, due 21 and offered from 19, waits for 20 and
+    # then loses to the replacement, whose due cycle 20 is earlier
+    emitter = make_emitter()
+    set_profile(emitter, 0, Profile(length=64, a=cycles(100)))
+    emitter.write_flow(0, FlowConfig(enable=True, start_offset=20))
+    emitter.write_flow(1, FlowConfig(enable=True, channel=1, tag=1, start_offset=21))
+    emitter.schedule_start(0)
+    emitter.schedule_flow_write(32 + 10, 0, FlowConfig(enable=True, initial_seq=50))
+    emitter.run_until(32 + 60)
+    assert [cycle - 32 for cycle, _ in emitter.dropped] == [18]
+    assert [(cell.flow, cell.seq, cell.chosen - 32, cell.first_accept - 32) for cell in emitter.sent] == \
+        [(0, 50, 20, 22), (1, 0, 22, 24)]
+
+
 @pytest.mark.parametrize("write,drop,first", [(20, False, 25), (17, False, 23), (22, True, 28)])
 def test_enable_placed_after_choice_or_drop(write, drop, first):
     # flow 0 is chosen in 8, 18 and 28; with drop, flow 2's cell due 25 is stale and dropped in 23

@@ -198,6 +198,20 @@ def next_gap(state: FlowState, profile: Profile) -> int:
 
 
 @dataclass
+class ChoiceRecord:
+    """A choice or drop, with its channel's queues as the choice found them."""
+
+    cycle: int
+    port: int
+    channel: int
+    source: str
+    cell: TxCell
+    wheel: list
+    late_before: int
+    moved: bool
+
+
+@dataclass
 class PortState:
     wheel: list
     holding: list
@@ -208,6 +222,7 @@ class PortState:
     sending: TxCell = None
     beat_index: int = 0
     quiesce: str = "idle"
+    dropped_at: int = None
     stop_since: int = 0
     drain_left: int = 0
     resync_request: int = None
@@ -258,6 +273,7 @@ class Emitter:
         self.violations = []
         self.pending_cells = []
         self.pending_enables = []
+        self.choices = []
 
     def _new_port(self) -> PortState:
         return PortState(
@@ -379,12 +395,15 @@ class Emitter:
                                   if not (item[0] == run_cycle and item[1].port == port_index)]
 
             # holding to late
+            late_before = [len(queue) for queue in port.late]
+            moved = [False] * NUM_CHANNELS
             for channel in range(NUM_CHANNELS):
                 ready = [cell for cell in port.holding[channel] if cell.due <= run_cycle + CHOICE_LEAD]
                 if ready:
                     first = min(ready, key=lambda item: (item.due, item.order))
                     port.holding[channel].remove(first)
                     port.late[channel].append(first)
+                    moved[channel] = True
 
             # presentation and acceptance
             presented_first = False
@@ -451,9 +470,11 @@ class Emitter:
                     port.starve[channel] = 0
 
             # choice
+            # a drop takes the place of a choice, so the cycle after it chooses nothing
             may_choose = (
                 self.running and not stopping and port.quiesce == "idle"
                 and (port.slot is None or presented_first)
+                and port.dropped_at != cycle - 1
             )
             committed = False
             if may_choose:
@@ -462,6 +483,10 @@ class Emitter:
                 if candidates:
                     _, channel = min(candidates)
                     source, cell = offers[channel]
+                    self.choices.append(ChoiceRecord(
+                        cycle=cycle, port=port_index, channel=channel, source=source, cell=cell,
+                        wheel=sorted(entry[0] for entry in port.wheel[channel]),
+                        late_before=late_before[channel], moved=moved[channel]))
                     if source == "wheel":
                         heapq.heappop(port.wheel[channel])
                     else:
@@ -469,6 +494,7 @@ class Emitter:
                     state = self.flows[cell.flow]
                     committed = True
                     if cell.generation != state.generation:
+                        port.dropped_at = cycle
                         self._drop(cell, cycle, run_cycle)
                     else:
                         self._choose(port, cell, cycle, run_cycle, remaining_at_choice if presenting is not None else 0)
