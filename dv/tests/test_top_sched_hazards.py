@@ -1,0 +1,423 @@
+import pyuvm
+
+from dv.env.jtg_env import JtgTest
+from dv.model.emission import CHOICE_LEAD, FlowConfig, KIND_ON_OFF, Profile, cycles
+from dv.model.fabric import FabricSettings
+
+PARAMETER_SETS = [dict(NUM_PORTS=2, FLOWS_PER_PORT=64, WINDOW=32)]
+TIMEOUT_S = 900
+
+ONCE = cycles(60000)
+ENABLE_LEAD = 2
+PAIR_GAP = 40
+
+
+def situations(model):
+    """Counts of the model's choices that meet each pipeline hazard of the scheduler."""
+    found = dict(P9=0, P10=0, P11=0)
+    choices = model.choices
+    following = [None] * len(choices)
+    latest = {}
+    for index in reversed(range(len(choices))):
+        following[index] = latest.get(choices[index].port)
+        latest[choices[index].port] = choices[index]
+    for record, after in zip(choices, following):
+        now = record.cycle - record.cell.origin
+        offered = [due for due in record.wheel if due <= now + CHOICE_LEAD]
+        rest = list(record.wheel)
+        if record.source == "wheel":
+            rest.remove(record.cell.due)
+            again = after is not None and after.channel == record.channel and after.source == "wheel"
+            joining = any(now + CHOICE_LEAD < due <= now + CHOICE_LEAD + 2 for due in rest)
+            if len(offered) >= 3 and again and joining:
+                found["P9"] += 1
+            if len(offered) == 1 and rest and min(rest) == record.cell.due + 2:
+                found["P11"] += 1
+        elif record.late_before == 1 and record.moved:
+            found["P10"] += 1
+    return found
+
+
+class HazardTest(JtgTest):
+    CYCLE_LIMIT = 40_000
+
+    async def program(self, profiles, flows, credit=64, channels=range(8)):
+        await self.wait_init()
+        for index, profile in enumerate(profiles):
+            await self.write_profile(index, profile)
+        await self.apply_profiles()
+        await self.setup_flows(flows, credit=credit, channels=channels)
+
+    async def check_slips(self, flows):
+        for flow in flows:
+            words = await self.regs.table_read("SLIP", flow, 4)
+            self.scoreboard.check_slips(flow, words, self.model)
+
+    async def check_run(self, flows, full, rewritten=()):
+        """The model's cells, slip tables of the flows given, statistics of a few, port and credit counters."""
+        self.check_transmit()
+        await self.check_slips([flow for flow in flows if flow not in full])
+        await self.check_flows([flow for flow in full if flow not in rewritten])
+        await self.check_flows([flow for flow in full if flow in rewritten], conservation=False)
+        await self.check_ports()
+        await self.check_credit_counts(exact=True)
+        for cycle, cell in self.model.dropped:
+            self.scoreboard.notes.append(f"model drop of flow {cell.flow} seq {cell.seq} in run cycle"
+                                         f" {cycle - cell.origin}")
+
+    def expect_situations(self, least):
+        found = situations(self.model)
+        self.scoreboard.notes.append(f"hazard situations met {found}")
+        for name, count in least.items():
+            self.scoreboard.expect(found[name] >= count, f"{name} met {found[name]} times, at least {count} wanted")
+
+    async def entry_write(self, flow, config, at=None):
+        """Writes a flow entry with TBL_CMD issued in cycle at; returns the cycles of the issue, the
+        TBL_CMD write handshake and the first read of TBL_CMD that found it idle."""
+        regs = self.regs
+        for number, word in enumerate(config.to_words()[:4]):
+            await regs.write("TBL_DATA", word, index=number)
+        await regs.write("TBL_INDEX", flow)
+        if at is not None:
+            self.scoreboard.expect(self.cycle < at, f"flow {flow}: entry write wanted in cycle {at}, ready in {self.cycle}")
+            await self.bench.wait_cycle(at)
+        issued = self.cycle
+        self.bench.write_accept_cycles.clear()
+        await regs.write("TBL_CMD", regs.map.table("TX_FLOW") | regs.map.mask("TBL_CMD", "WRITE"))
+        accepted = self.bench.write_accept_cycles[0] if self.bench.write_accept_cycles else issued
+        busy = regs.map.mask("TBL_CMD", "BUSY")
+        while True:
+            value, idle = await regs.read_timed("TBL_CMD")
+            if not value & busy:
+                break
+        self.scoreboard.expect(not value & regs.map.mask("TBL_CMD", "ERROR"), f"flow {flow}: entry write failed")
+        return issued, accepted, idle
+
+
+@pyuvm.test()
+class StaleCellsAndEnables(HazardTest):
+    """Entry writes that meet a queued cell in the wheel or late queue, and enables right after the drop.
+
+    Port 0 flows with one cell each are rewritten, kept enabled or disabled, well before their
+    cells reach the choice. Each drop has neighbours due within a few cycles. Channel 6 has one
+    credit and no returns, so a cell formed inside the placement threshold waits in the late
+    queue and is rewritten there. Five disabled flows are enabled again by a write performed
+    one to three cycles after their drop.
+    """
+
+    FABRIC = FabricSettings(withhold=1.0)
+    SEED = 3
+
+    # due run cycle, victim, channel, rewrite, neighbours (flow, channel, due offset)
+    QUEUED = [
+        (600, 10, 0, "keep", [(11, 0, 0), (12, 1, 1), (13, 2, 3)]),
+        (850, 14, 1, "disable", [(15, 0, 1), (16, 1, 2), (17, 3, 0)]),
+    ]
+    LATE = [
+        (1100, 18, "keep", 19),
+        (1350, 20, "disable", 21),
+    ]
+    # due cycle, victim, wanted distance of the enable from the drop, neighbours
+    ENABLES = [
+        (1600, 22, 1, [(23, 1, 1), (24, 2, 4)]),
+        (1850, 25, 2, [(26, 1, 1), (27, 2, 4)]),
+        (2100, 28, 3, [(29, 1, 1), (30, 2, 4)]),
+        (2350, 31, 1, []),
+        (2600, 32, 2, []),
+    ]
+    PROBE = (300, 1)
+    LATE_CHANNEL = 6
+    RETURN_AFTER = 100
+    END = 2900
+
+    def flows(self):
+        flows = {}
+        for due, victim, channel, _, neighbours in self.QUEUED:
+            flows[victim] = FlowConfig(enable=True, tag=victim, channel=channel, start_offset=due)
+            for flow, where, offset in neighbours:
+                flows[flow] = FlowConfig(enable=True, tag=flow, channel=where, start_offset=due + offset)
+        for due, victim, _, neighbour in self.LATE:
+            # a pair 6 cycles apart, the second formed inside the placement threshold
+            flows[victim] = FlowConfig(enable=True, tag=victim, channel=self.LATE_CHANNEL, profile=3,
+                                       start_offset=due - 30)
+            flows[neighbour] = FlowConfig(enable=True, tag=neighbour, channel=5, start_offset=due + self.RETURN_AFTER + 4)
+        for due, victim, _, neighbours in self.ENABLES:
+            flows[victim] = FlowConfig(enable=True, tag=victim, channel=0, start_offset=due)
+            for flow, where, offset in neighbours:
+                flows[flow] = FlowConfig(enable=True, tag=flow, channel=where, start_offset=due + offset)
+        return flows
+
+    def enabled_entry(self, flow, seq):
+        return FlowConfig(enable=True, tag=flow, channel=0, profile=2, initial_seq=seq)
+
+    def fitted_write_cycle(self, flow, seq):
+        """The cycle an enable was performed, from its second cell, which leaves without slip."""
+        for record in self.bench.tx.cells[0]:
+            data = record["data"]
+            if int.from_bytes(data[0:2], "little") == flow and int.from_bytes(data[4:8], "little") == seq + 1:
+                return record["first"] - ENABLE_LEAD - PAIR_GAP
+        return None
+
+    async def scenario(self):
+        profiles = [
+            Profile(length=64, a=ONCE),
+            Profile(length=128, a=ONCE),
+            Profile(kind=KIND_ON_OFF, length=64, a=cycles(PAIR_GAP), b=ONCE, burst=2),
+            Profile(kind=KIND_ON_OFF, length=64, a=cycles(6), b=ONCE, burst=2),
+        ]
+        flows = self.flows()
+        await self.program(profiles, flows, credit=200, channels=[0, 1, 2, 3, 4, 5, 7])
+        await self.set_credit(0, self.LATE_CHANNEL, 1)
+        board = self.scoreboard
+        n0 = await self.start_run()
+        writes = []
+
+        # an enable of an idle flow gives the delay from the TBL_CMD issue to the write
+        due, probe = self.PROBE
+        probe_entry = self.enabled_entry(probe, 3000)
+        issued, accepted, idle = await self.entry_write(probe, probe_entry, at=n0 + due - 60)
+        writes.append((probe, probe_entry, issued, accepted, idle, 3000))
+        flows[probe] = probe_entry
+        await self.bench.wait_cycle(n0 + due + 60)
+        performed = self.fitted_write_cycle(probe, 3000)
+        board.expect(performed is not None, "the probe flow's second cell was not sent")
+        delay = performed - issued if performed is not None else 4
+        board.notes.append(f"probe enable issued in cycle {issued}, performed in {performed}")
+
+        for due, victim, channel, mode, _ in self.QUEUED:
+            entry = FlowConfig(enable=mode == "keep", tag=victim, channel=channel, profile=1, initial_seq=1000 + victim)
+            times = await self.entry_write(victim, entry, at=n0 + due - 150)
+            writes.append((victim, entry, *times, None))
+            flows[victim] = entry
+        for number, (due, victim, mode, _) in enumerate(self.LATE):
+            if number:
+                self.bench.credit.add(n0 + due - 60, 0, self.LATE_CHANNEL, 1)
+            await self.bench.wait_cycle(n0 + due - 60)
+            entry = FlowConfig(enable=mode == "keep", tag=victim, channel=self.LATE_CHANNEL, initial_seq=1000 + victim)
+            times = await self.entry_write(victim, entry, at=n0 + due)
+            writes.append((victim, entry, *times, None))
+            flows[victim] = entry
+            self.bench.credit.add(n0 + due + self.RETURN_AFTER, 0, self.LATE_CHANNEL, 1)
+        for due, victim, distance, _ in self.ENABLES:
+            disabled = FlowConfig(enable=False, tag=victim, channel=0)
+            times = await self.entry_write(victim, disabled, at=n0 + due - 150)
+            writes.append((victim, disabled, *times, None))
+            entry = self.enabled_entry(victim, 2000 + victim)
+            times = await self.entry_write(victim, entry, at=n0 + due - CHOICE_LEAD + distance - delay)
+            writes.append((victim, entry, *times, 2000 + victim))
+            flows[victim] = entry
+        await self.bench.wait_cycle(n0 + self.END)
+        await self.drain(stop_at=self.cycle + 20)
+
+        # an enable is placed in the model at its fitted cycle, a rewrite at the last cycle it can
+        # have been performed in, which is well before its cell is chosen
+        fitted = {}
+        for flow, entry, issued, accepted, idle, seq in writes:
+            cycle = idle
+            if seq is not None:
+                cycle = self.fitted_write_cycle(flow, seq)
+                if cycle is None:
+                    board.error(f"flow {flow}: no second cell after the enable issued in cycle {issued}")
+                    cycle = issued + delay
+                board.expect(accepted <= cycle <= idle, f"flow {flow}: enable performed in cycle {cycle}, outside"
+                                                        f" the TBL_CMD write in {accepted} and the idle read in {idle}")
+                fitted[flow] = cycle
+            self.model.schedule_flow_write(cycle, flow, entry)
+        self.replay()
+
+        drops = {cell.flow: cycle for cycle, cell in self.model.dropped}
+        distances = []
+        for due, victim, wanted, _ in self.ENABLES:
+            drop = drops.get(victim)
+            board.expect(drop is not None, f"flow {victim}: the model dropped no cell")
+            if drop is not None and victim in fitted:
+                distances.append(fitted[victim] - drop)
+        board.notes.append(f"enables performed {distances} cycles after their drops")
+        board.expect({1, 2} <= set(distances), f"enables performed {distances} cycles after their drops, 1 and 2 wanted")
+        for flow, entry, issued, accepted, idle, seq in writes:
+            if flow in drops and seq is None:
+                board.expect(idle + 1 < drops[flow], f"flow {flow}: rewrite not done before the drop in {drops[flow]}")
+        rewritten = [victim for _, victim, _, _, _ in self.QUEUED] + [victim for _, victim, _, _ in self.LATE]
+        rewritten += [victim for _, victim, _, _ in self.ENABLES] + [probe]
+        await self.check_run(flows, full=rewritten[:3] + [11, 12, 19, 23], rewritten=rewritten)
+
+
+@pyuvm.test()
+class WheelQueueMerges(HazardTest):
+    """Crowds of equal dues on one channel with later slots joining, and chains of dues two cycles apart.
+
+    Every flow repeats after 400 cycles, and a second crowd at 397 drifts through the first.
+    """
+
+    ROUNDS = 6
+    SEED = 5
+
+    def flows(self):
+        side = self.env.flows_per_port
+        flows = {}
+
+        def add(flow, channel, offset, profile=0):
+            flows[flow] = FlowConfig(enable=True, tag=flow, channel=channel, profile=profile, start_offset=offset)
+
+        for flow in range(8):
+            add(flow, 0, 100)
+        for flow, offset in zip(range(8, 14), (101, 102, 103, 105, 108, 112)):
+            add(flow, 0, offset)
+        for flow, offset in zip(range(14, 17), (100, 104, 109)):
+            add(flow, 1, offset)
+        for flow in range(17, 22):
+            add(flow, 0, 160, profile=1)
+        for flow, offset in zip(range(22, 28), range(200, 212, 2)):
+            add(flow, 2, offset)
+        for flow, offset in zip(range(28, 32), (260, 262, 265, 267)):
+            add(flow, 3, offset, profile=1)
+        for flow, (channel, offset) in zip(range(32, 36), ((5, 300), (5, 302), (4, 302), (2, 304))):
+            add(flow, channel, offset)
+
+        for number in range(10):
+            add(side + number, 0, 50, profile=2 if number % 3 == 0 else 0)
+        for number, offset in enumerate((51, 53, 54, 57)):
+            add(side + 10 + number, 0, offset)
+        for number, offset in enumerate((120, 122, 124, 126)):
+            add(side + 14 + number, 1, offset)
+        for number, offset in enumerate((140, 142, 143, 145, 147)):
+            add(side + 18 + number, 1 if number % 2 else 6, offset, profile=1)
+        return flows
+
+    async def scenario(self):
+        profiles = [
+            Profile(length=64, a=cycles(400)),
+            Profile(length=64, a=cycles(397)),
+            Profile(length=96, a=cycles(400)),
+        ]
+        flows = self.flows()
+        await self.program(profiles, flows, credit=64)
+        n0 = await self.start_run()
+        await self.bench.wait_cycle(n0 + 100 + 400 * self.ROUNDS)
+        await self.drain(stop_at=self.cycle + 20)
+        self.replay()
+        side = self.env.flows_per_port
+        await self.check_run([1, 9, 14, 17, 25, 33, side + 3, side + 11, side + 19],
+                             full=[0, 7, 12, 22, 27, side, side + 14])
+        self.expect_situations(dict(P9=20, P11=20))
+
+
+@pyuvm.test()
+class LateQueueHandover(HazardTest):
+    """Gaps inside the placement threshold, a few credits and returns held back in bursts, so late
+    queues of one cell are popped as the next cell of the channel moves in."""
+
+    SEED = 11
+    RUN = 1500
+    HOLD_EVERY = 200
+    HOLD_FOR = 30
+
+    def flows(self):
+        side = self.env.flows_per_port
+        flows = {}
+        for flow, (channel, profile, offset) in {
+            0: (0, 0, 20), 1: (0, 1, 21), 2: (1, 3, 23), 3: (2, 5, 50),
+            side: (0, 2, 20), side + 1: (0, 4, 22), side + 2: (0, 5, 25), side + 3: (3, 3, 30),
+        }.items():
+            flows[flow] = FlowConfig(enable=True, tag=flow, channel=channel, profile=profile, start_offset=offset)
+        return flows
+
+    async def scenario(self):
+        profiles = [
+            Profile(length=64, a=cycles(6)),
+            Profile(length=64, a=cycles(7.5)),
+            Profile(length=64, a=cycles(6.5)),
+            Profile(length=64, a=cycles(17)),
+            Profile(length=64, a=cycles(7)),
+            Profile(length=64, a=cycles(13)),
+        ]
+        flows = self.flows()
+        await self.program(profiles, flows, credit=8)
+        n0 = await self.start_run()
+        for start in range(n0 + 100, n0 + self.RUN, self.HOLD_EVERY):
+            await self.bench.wait_cycle(start)
+            self.bench.credit.enabled = False
+            await self.bench.wait_cycle(start + self.HOLD_FOR + start % 7)
+            self.bench.credit.enabled = True
+        await self.bench.wait_cycle(n0 + self.RUN)
+        await self.drain(stop_at=self.cycle + 20)
+        self.replay()
+        await self.check_run(flows, full=list(flows))
+        self.expect_situations(dict(P10=10))
+
+
+@pyuvm.test()
+class BackToBackStops(HazardTest):
+    """A gap 2.0 flow that never slips, and run stops swept over six consecutive cycles, each run
+    restarted.
+
+    Port 0 carries only the gap 2.0 flow, so a choice falls in every other cycle. Port 1 carries
+    a gap 3.0 flow of 96-byte cells, a slow flow whose entry is rewritten while its next cell
+    waits, before the stop of the third run, and a flow rewritten in every run whose stale cell
+    is due in run cycle 155, so the stops also fall before, on and after its drop.
+    """
+
+    SEED = 13
+    STOP_AT = 150
+    STALE_DUE = 155
+    RUNS = 6
+    REWRITE_RUN = 2
+
+    async def scenario(self):
+        side = self.env.flows_per_port
+        profiles = [
+            Profile(length=64, a=cycles(2)),
+            Profile(length=96, a=cycles(3)),
+            Profile(length=64, a=cycles(600)),
+        ]
+        flows = {
+            0: FlowConfig(enable=True, tag=0, channel=0, profile=0, start_offset=10, initial_seq=0xFFFF_FFF0),
+            side: FlowConfig(enable=True, tag=side, channel=3, profile=1, start_offset=11),
+            side + 1: FlowConfig(enable=True, tag=side + 1, channel=5, profile=2, start_offset=100),
+            side + 2: FlowConfig(enable=True, tag=side + 2, channel=1, profile=2, start_offset=self.STALE_DUE),
+        }
+        await self.program(profiles, flows, credit=64)
+        board = self.scoreboard
+        stops = []
+        for run in range(self.RUNS + 1):
+            n0 = await self.start_run()
+            await self.bench.wait_cycle(n0 + 20)
+            if run == self.RUNS:
+                await self.bench.wait_cycle(n0 + 400)
+                break
+            fire = await self.stop_run(n0 + self.STOP_AT + run)
+            board.expect(fire == n0 + self.STOP_AT + run, f"run {run}: stop fires in cycle {fire}")
+            stops.append((n0, fire))
+            entry = FlowConfig(enable=True, tag=side + 2, channel=1, profile=2, start_offset=self.STALE_DUE,
+                               initial_seq=7000 + 100 * run)
+            issued, accepted, idle = await self.entry_write(side + 2, entry)
+            board.expect(idle < n0 + self.STALE_DUE - 4, f"run {run}: rewrite done in cycle {idle}")
+            self.model.schedule_flow_write(idle, side + 2, entry)
+            flows[side + 2] = entry
+            if run == self.REWRITE_RUN:
+                await self.bench.wait_cycle(n0 + 110)
+                entry = FlowConfig(enable=True, tag=side + 1, channel=5, profile=2, start_offset=100, initial_seq=5000)
+                issued, accepted, idle = await self.entry_write(side + 1, entry)
+                board.expect(idle < fire - 2, f"rewrite done in cycle {idle}, the stop fires in {fire}")
+                self.model.schedule_flow_write(idle, side + 1, entry)
+                flows[side + 1] = entry
+            await self.bench.wait_cycle(fire + 1)
+            await self.regs.wait_status_clear("RUNNING", limit=self.env.flows_per_port + 2000)
+        await self.drain(stop_at=self.cycle + 20)
+        self.replay()
+
+        # the gap 2.0 flow never slips
+        cells = [cell for cell in self.model.sent if cell.flow == 0]
+        slipped = [(cell.seq, cell.first_accept - cell.origin - cell.due) for cell in cells
+                   if cell.first_accept != cell.origin + cell.due]
+        board.expect(not slipped, f"gap 2.0 cells slipped (seq, slip): {slipped[:6]}")
+        seen = [record["first"] for record in self.bench.tx.cells[0]]
+        board.expect(len(seen) == len(cells), f"{len(seen)} gap 2.0 cells sent, model {len(cells)}")
+        for n0, fire in stops:
+            last = max((cell.chosen for cell in cells if cell.origin == n0), default=None)
+            board.notes.append(f"run from {n0}: stop in {fire}, last choice in {last}")
+            board.expect(last is not None and fire - 1 <= last <= fire, f"run from {n0}: last choice of the gap 2.0"
+                                                                         f" flow in {last}, stop in {fire}")
+        drops = [cycle - n0 for cycle, cell in self.model.dropped for n0, _ in stops if cell.origin == n0]
+        board.notes.append(f"model drops in run cycles {drops}")
+        await self.check_run(flows, full=list(flows), rewritten=[side + 1, side + 2])
