@@ -202,7 +202,8 @@ the same way, and the last column names the test that covers it.
      - The enable bit joins the stale, linked and profile flop array, read with
        the stale bit in the commit cycle and forwarded from a write in that cycle.
        The successor and replacement flags are registered at the end of ``c``.
-     - not built yet (pipelined scheduler)
+     - not built yet (pipelined scheduler). Top level, passing on today's
+       scheduler: ``test_top_sched_hazards`` (``StaleCellsAndEnables``)
    * - P5
      - A cell due just above run cycle 2^47 is taken for one due at ``-2^47`` and
        leaves four cycles early, because dues were compared as signed whole
@@ -245,13 +246,15 @@ the same way, and the last column names the test that covers it.
      - low
      - Each queue keeps its size class (empty, one, two, three or more), and the
        merge and move rows use it.
-     - not built yet (pipelined scheduler)
+     - not built yet (pipelined scheduler). Top level, passing on today's
+       scheduler: ``test_top_sched_hazards`` (``WheelQueueMerges``)
    * - P10
      - A pop and a move on a late queue holding one cell had no stated order, so
        the moved cell could be lost.
      - low
      - Pop, then move, as for a wheel queue's pop and merge.
-     - not built yet (pipelined scheduler)
+     - not built yet (pipelined scheduler). Top level, passing on today's
+       scheduler: ``test_top_sched_hazards`` (``LateQueueHandover``)
    * - P11
      - A commit that pops the last cell of a wheel queue while a merge brings a
        list gives the order stage an empty item, so the list's head is chosen one
@@ -259,7 +262,8 @@ the same way, and the last column names the test that covers it.
      - low
      - The wheel item is ``pop ? (two or more ? second : merge head) : (head valid
        ? head : merge head)``.
-     - not built yet (pipelined scheduler)
+     - not built yet (pipelined scheduler). Top level, passing on today's
+       scheduler: ``test_top_sched_hazards`` (``WheelQueueMerges``)
 
 
 Statistics reserved slots

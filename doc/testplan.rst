@@ -223,6 +223,12 @@ parameter range below names the other sets. ``test_top_rx_classes`` sends
    * - Flow entry write during a run
      - ``test_flow_write_drops_cell``
      - ``test_top_cov_flow_write``
+   * - Scheduler hazards: entry writes that meet a queued cell, enables one to
+       three cycles after a drop, crowded wheel queues, late queues of one
+       cell, dues two cycles apart, stops swept across a choice
+     - ``test_no_choice_in_the_cycle_after_a_drop``,
+       ``test_enable_placed_after_choice_or_drop``
+     - ``test_top_sched_hazards``
    * - Resynchronization, with returns counted during ``DRAIN`` and one
        discarded in the load cycle
      - ``test_resync_reloads_counters``
@@ -259,6 +265,66 @@ flow write waits for ``INIT_DONE`` and a cell and a credit return wait for
 before cycle 1,024 and the receivers and the sideband ready from cycle 1,024
 after the new release, and the waiting write must be lost.
 
+Scheduler hazards
+-----------------
+
+``test_top_sched_hazards`` puts the emission rule into the cases in which a
+pipelined scheduler can go wrong, and compares every cell with the model as the
+other traffic tests do. Each case is written in the terms of the specification,
+so the test holds for any scheduler that keeps the rule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Traffic
+   * - ``StaleCellsAndEnables``
+     - Flows with one cell each are rewritten well before their cell reaches
+       the choice, once kept enabled with a new length and sequence, once
+       disabled, with neighbours due up to four cycles later on the same and
+       other channels. A pair 6 cycles apart on a channel with one credit puts a
+       cell in the late queue, where it is rewritten and then dropped once a
+       credit returns. Five flows are disabled and enabled again by a write
+       performed one, two or three cycles after their drop.
+   * - ``WheelQueueMerges``
+     - Ten and eight flows due in one cycle on one channel, with single flows
+       due one to twelve cycles later on the same channel and on a lower and
+       higher one, chains of flows due exactly two cycles apart, and a second
+       crowd that repeats every 397 cycles and so drifts through the others,
+       which repeat every 400.
+   * - ``LateQueueHandover``
+     - Gaps of 6.0 to 7.5 cycles, inside the placement threshold, on two
+       channels of each port with eight credits, while the testbench holds
+       credit returns back for 30 to 36 cycles in every 200.
+   * - ``BackToBackStops``
+     - A gap 2.0 flow of 64-byte cells alone on port 0, which must never slip,
+       and a gap 3.0 flow of 96-byte cells on port 1. Six runs stop in run
+       cycles 150 to 155, so the stop meets every position of a choice on both
+       ports, and each run is restarted. A flow of port 1 is rewritten in every
+       run so that its stale cell is dropped in run cycle 154, and the stops
+       fall before, in and after that drop. Another is rewritten while its next
+       cell waits through the third stop.
+
+The model counts the choices that meet each hazard, and the test requires a
+least number of each: a choice from a wheel queue that offers three or more
+cells, with a later cell of the channel becoming due and the next choice of the
+port taken from the same queue (20), a choice of the only offered wheel cell
+while the next wheel cell of the channel is due two cycles after it (20), and
+a choice from a late queue of one cell in the cycle another cell of the channel
+moves into it (10).
+
+The specification does not give the cycle in which a transmit flow write is
+performed relative to its ``TBL_CMD`` write. The test therefore enables each
+flow with a start offset of 0 and a gap of 40 cycles, and takes the write cycle
+``w`` from the second cell, which is due in ``w + 42`` and has nothing to wait
+for. ``w`` must lie between the ``TBL_CMD`` write and the first read that finds
+``TBL_CMD.busy`` clear. The first cell, which is placed in ``w + 3`` or ``w + 4``
+and leaves from the late queue, is then compared with the model. A rewrite that
+meets a queued cell is given to the model in the last cycle it can have been
+performed in, because any cycle between the placement and the choice gives the
+same cells. No write is aimed at the cycle of a drop, for which the
+specification does not say whether the write comes before or after the choice.
+
 Parameter range
 ---------------
 
@@ -272,7 +338,7 @@ Each configuration of the Makefile runs at least one top-level test.
    * - 2, 256, 64
      - every top-level test but ``test_top_rx_misdelivery``
    * - 2, 64, 32
-     - ``test_top_rx_corners``
+     - ``test_top_rx_corners``, ``test_top_sched_hazards``
    * - 4, 256, 128
      - ``test_top_rx_classes``, ``test_top_rx_corners``,
        ``test_top_rx_misdelivery``
