@@ -79,7 +79,8 @@ class HazardTest(JtgTest):
             await regs.write("TBL_DATA", word, index=number)
         await regs.write("TBL_INDEX", flow)
         if at is not None:
-            self.scoreboard.expect(self.cycle < at, f"flow {flow}: entry write wanted in cycle {at}, ready in {self.cycle}")
+            self.scoreboard.expect(self.cycle < at,
+                                   f"flow {flow}: entry write wanted in cycle {at}, ready in {self.cycle}")
             await self.bench.wait_cycle(at)
         issued = self.cycle
         self.bench.write_accept_cycles.clear()
@@ -140,7 +141,8 @@ class StaleCellsAndEnables(HazardTest):
             # a pair 6 cycles apart, the second formed inside the placement threshold
             flows[victim] = FlowConfig(enable=True, tag=victim, channel=self.LATE_CHANNEL, profile=3,
                                        start_offset=due - 30)
-            flows[neighbour] = FlowConfig(enable=True, tag=neighbour, channel=5, start_offset=due + self.RETURN_AFTER + 4)
+            flows[neighbour] = FlowConfig(enable=True, tag=neighbour, channel=5,
+                                          start_offset=due + self.RETURN_AFTER + 4)
         for due, victim, _, neighbours in self.ENABLES:
             flows[victim] = FlowConfig(enable=True, tag=victim, channel=0, start_offset=due)
             for flow, where, offset in neighbours:
@@ -182,7 +184,8 @@ class StaleCellsAndEnables(HazardTest):
         performed = self.fitted_write_cycle(probe, 3000)
         board.expect(performed is not None, "the probe flow's second cell was not sent")
         delay = performed - issued if performed is not None else 4
-        board.notes.append(f"probe enable issued in cycle {issued}, performed in {performed}")
+        board.notes.append(f"probe enable issued in cycle {issued}, TBL_CMD written in {accepted},"
+                           f" performed in {performed}")
 
         for due, victim, channel, mode, _ in self.QUEUED:
             entry = FlowConfig(enable=mode == "keep", tag=victim, channel=channel, profile=1, initial_seq=1000 + victim)
@@ -233,7 +236,8 @@ class StaleCellsAndEnables(HazardTest):
             if drop is not None and victim in fitted:
                 distances.append(fitted[victim] - drop)
         board.notes.append(f"enables performed {distances} cycles after their drops")
-        board.expect({1, 2} <= set(distances), f"enables performed {distances} cycles after their drops, 1 and 2 wanted")
+        board.expect({1, 2} <= set(distances),
+                     f"enables performed {distances} cycles after their drops, 1 and 2 wanted")
         for flow, entry, issued, accepted, idle, seq in writes:
             if flow in drops and seq is None:
                 board.expect(idle + 1 < drops[flow], f"flow {flow}: rewrite not done before the drop in {drops[flow]}")
