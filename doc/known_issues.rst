@@ -193,9 +193,27 @@ Verification
        until the counter comes round again. The scheduler's compares take the
        sign of the modular difference and are proved by ``make formal``
        (``jtg_sched_compare``), but no simulation reaches such lags.
-   * - Review rows P4, P9, P10 and P11 have no test
+   * - Review rows P4, P9, P10 and P11 are tested at the ports only
      - They concern the registered queue heads and the split choice, which are
-       not built yet.
+       not built yet. ``test_top_sched_hazards`` puts the emission rule into
+       each case and passes on today's scheduler. It counts the cases in the
+       terms of the specification (a later cell of the channel falling due
+       within two cycles of a wheel-queue pop), so it cannot show that a merge
+       of the new scheduler's wheel falls in the same cycle.
+   * - The cycle of a transmit flow write is found from the cells
+     - The specification gives no delay from the ``TBL_CMD`` write to the cycle
+       in which a transmit flow write is performed. ``test_top_sched_hazards``
+       takes it from the second cell of the enabled flow and requires only that
+       it lies between the ``TBL_CMD`` write and the read that finds the table
+       idle. In the current build the write is performed four cycles after the
+       cycle in which the ``TBL_CMD`` write is accepted.
+   * - A flow write in the cycle of its own drop, or during the formation of a
+       replacement, is not tested
+     - The specification does not say whether a write performed in the cycle in
+       which its flow's cell is chosen comes before or after the choice. Nor
+       does it say whether a replacement formed in the cycle of a second write
+       is stale. ``test_top_sched_hazards`` enables flows one to three cycles
+       after their drop only.
    * - The slow-path proof is bounded to 12 cycles
      - The bound does not reach a full stage, an overrun or the wrap of the
        order cycle. k-induction and abc pdr gave no full proof (Formal

@@ -27,7 +27,8 @@ unit tested under plain pytest (``dv/test_model.py``).
    * - ``emission.py``
      - Flows, the five profile kinds in 48.24 arithmetic, wheel, holding and
        late queues per channel, the choice, presentation under a ``tready``
-       pattern, credit counters, resynchronization, slips and starvation.
+       pattern, credit counters, resynchronization, slips and starvation, and a
+       log of every choice with the queues of its channel.
    * - ``receive.py``
      - Framing, the verifier classes, latency with epoch correction, the
        sequence checker, flow statistics, histograms, port counters and
@@ -287,11 +288,11 @@ so the test holds for any scheduler that keeps the rule.
        credit returns. Five flows are disabled and enabled again by a write
        performed one, two or three cycles after their drop.
    * - ``WheelQueueMerges``
-     - Ten and eight flows due in one cycle on one channel, with single flows
-       due one to twelve cycles later on the same channel and on a lower and
-       higher one, chains of flows due exactly two cycles apart, and a second
-       crowd that repeats every 397 cycles and so drifts through the others,
-       which repeat every 400.
+     - Eight flows of port 0 and ten of port 1 due in one cycle on one
+       channel, with single flows due one to twelve cycles later on the same
+       channel and on others, chains of flows due exactly two cycles apart, and
+       a second crowd that repeats every 397 cycles and so drifts through the
+       others, which repeat every 400.
    * - ``LateQueueHandover``
      - Gaps of 6.0 to 7.5 cycles, inside the placement threshold, on two
        channels of each port with eight credits, while the testbench holds
@@ -305,13 +306,13 @@ so the test holds for any scheduler that keeps the rule.
        fall before, in and after that drop. Another is rewritten while its next
        cell waits through the third stop.
 
-The model counts the choices that meet each hazard, and the test requires a
-least number of each: a choice from a wheel queue that offers three or more
-cells, with a later cell of the channel becoming due and the next choice of the
-port taken from the same queue (20), a choice of the only offered wheel cell
-while the next wheel cell of the channel is due two cycles after it (20), and
-a choice from a late queue of one cell in the cycle another cell of the channel
-moves into it (10).
+The test counts the choices of the model's log that meet each hazard, and
+requires a least number of each: a choice from a wheel queue that offers three
+or more cells, with a later cell of the channel becoming due and the next choice
+of the port taken from the same queue (20), a choice of the only offered wheel
+cell while the next wheel cell of the channel is due two cycles after it (20),
+and a choice from a late queue of one cell in the cycle another cell of the
+channel moves into it (10).
 
 The specification does not give the cycle in which a transmit flow write is
 performed relative to its ``TBL_CMD`` write. The test therefore enables each
