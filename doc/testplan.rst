@@ -290,9 +290,9 @@ so the test holds for any scheduler that keeps the rule.
    * - ``WheelQueueMerges``
      - Eight flows of port 0 and ten of port 1 due in one cycle on one
        channel, with single flows due one to twelve cycles later on the same
-       channel and on others, chains of flows due exactly two cycles apart, and
-       a second crowd that repeats every 397 cycles and so drifts through the
-       others, which repeat every 400.
+       channel and on others, and chains of flows due exactly two cycles apart.
+       Most flows repeat every 400 cycles. A second crowd and a few others
+       repeat every 397 cycles and so drift through them.
    * - ``LateQueueHandover``
      - Gaps of 6.0 to 7.5 cycles, inside the placement threshold, on two
        channels of each port with eight credits, while the testbench holds

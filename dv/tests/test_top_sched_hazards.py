@@ -250,7 +250,8 @@ class StaleCellsAndEnables(HazardTest):
 class WheelQueueMerges(HazardTest):
     """Crowds of equal dues on one channel with later slots joining, and chains of dues two cycles apart.
 
-    Every flow repeats after 400 cycles, and a second crowd at 397 drifts through the first.
+    Most flows repeat every 400 cycles. A second crowd and a few others repeat every 397 and so
+    drift through them.
     """
 
     ROUNDS = 6
