@@ -142,18 +142,24 @@ test-long:
 # Line, branch and cover-property coverage of the cocotb suite on Verilator,
 # first parameter set of each module. The design is built from a copy of
 # rtl/ whose file list also holds the cover and rule binds of dv/tb/.
+# COV_PREBUILD builds run beside the cases, largest design first, so that the
+# eight-port build starts at once and not when a worker reaches its case.
 COV_DIR := $(BUILD)/coverage
 COV_SIM := $(BUILD)/sim/verilator-coverage
 COV_FIRST_SET ?= 1
+COV_PREBUILD ?= 3
 coverage:
 	@rm -rf $(COV_DIR); mkdir -p $(COV_DIR)/src/dv $(COV_SIM)
 	@find $(COV_SIM) -name coverage.dat -delete
 	@cp -r $(ROOT)/rtl $(COV_DIR)/src/; cp -r $(ROOT)/dv/tb $(COV_DIR)/src/dv/
 	@cd $(ROOT); ls dv/tb/*.sv >> $(COV_DIR)/src/rtl/$(TOP).f
-	@rc=0; JTG_COVERAGE=1 JTG_SIMS=verilator JTG_FIRST_SET=$(COV_FIRST_SET) \
-	  JTG_BUILD_DIR=$(BUILD)/sim RTL_DIR=$(COV_DIR)/src/rtl \
-	  $(PYTHON) -m pytest $(ROOT)/dv/runner.py $(PYTEST_OPTS) --dist load \
-	  --junitxml=$(COV_DIR)/junit.xml $(PYTEST_ARGS) || rc=1; \
+	@rc=0; export JTG_COVERAGE=1 JTG_SIMS=verilator JTG_FIRST_SET=$(COV_FIRST_SET) \
+	  JTG_BUILD_DIR=$(BUILD)/sim RTL_DIR=$(COV_DIR)/src/rtl JTG_PREBUILD=$(COV_PREBUILD); \
+	prebuild=; if [[ $(COV_PREBUILD) -gt 0 ]]; then \
+	  $(PYTHON) $(ROOT)/dv/runner.py --prebuild > $(COV_DIR)/prebuild.log 2>&1 & prebuild=$$!; fi; \
+	$(PYTHON) -m pytest $(ROOT)/dv/runner.py $(PYTEST_OPTS) --dist load \
+	  -o cache_dir=$(COV_DIR)/pytest_cache --junitxml=$(COV_DIR)/junit.xml $(PYTEST_ARGS) || rc=1; \
+	if [[ -n $$prebuild ]]; then wait $$prebuild || true; cat $(COV_DIR)/prebuild.log; fi; \
 	dat=$$(find $(COV_SIM) -name coverage.dat); \
 	verilator_coverage --annotate $(COV_DIR)/annotated $$dat > $(COV_DIR)/annotate.log || rc=1; \
 	$(PYTHON) $(ROOT)/scripts/coverage_report.py $(COV_SIM) --source-root $(COV_DIR)/src \

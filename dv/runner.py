@@ -59,6 +59,7 @@ Environment (make sets it; defaults in brackets):
                  from X, in place of the RTL []
   JTG_NETLIST_CONFIG  the netlist's configuration, which every case takes
   JTG_TIMEOUT_S  wall clock of each run, in place of the modules' TIMEOUT_S []
+  JTG_PREBUILD   builds that `python3 dv/runner.py --prebuild` runs at once
   JTG_CONFIGS, JTG_PARAM_NAMES  configurations [asked of make]
   WAVES          1: record waves
 """
@@ -615,6 +616,66 @@ def run_case(case):
     return finish("passed", f"{tests} passed in {elapsed:.0f} s")
 
 
+# --- order of the work ------------------------------------------------------
+
+def design_weight(case):
+    """Rough size of a case's design: the product of the top's parameters."""
+    if case.top != TOP:
+        return 0
+    weight = 1
+    for _, value in case.params:
+        weight *= value
+    return weight
+
+
+def build_order(cases):
+    """One case for each build, the largest designs first."""
+    firsts, runs = {}, {}
+    for case in cases:
+        bdir = build_dir(case)
+        firsts.setdefault(bdir, case)
+        runs[bdir] = runs.get(bdir, 0) + case.timeout_s
+    return sorted(firsts.values(),
+                  key=lambda case: (-design_weight(case), -runs[build_dir(case)]))
+
+
+def run_order(cases, workers):
+    """Cases longest first, by their time limits, for pytest-xdist.
+
+    Each worker is handed two cases at the start and runs the second only after
+    the first, so the longest cases are paired with the shortest ones.
+    """
+    ranked = sorted(cases, key=lambda case: (-case.timeout_s, -design_weight(case)))
+    if workers < 2 or len(ranked) < 2 * workers:
+        return ranked
+    heads = ranked[:workers]
+    tails = ranked[::-1][:workers]
+    paired = [case for pair in zip(heads, tails) for case in pair]
+    return paired + ranked[workers:-workers]
+
+
+def prebuild(jobs):
+    """Builds every design of the cases, the largest first, JOBS at a time.
+
+    It runs beside a pytest run of the same cases, whose workers then find the
+    builds made, or wait on the build lock. A build that fails here is built
+    again by the case that needs it, which reports the error.
+    """
+    from concurrent.futures import ThreadPoolExecutor
+
+    def one(case):
+        try:
+            build(case)
+            return None
+        except FlowError as exc:
+            return f"{build_dir(case)}: {str(exc).splitlines()[0]}"
+
+    with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        for error in pool.map(one, build_order(discover())):
+            if error:
+                print(f"prebuild: {error}", flush=True)
+
+
 # --- pytest -------------------------------------------------------------------
 
 def pytest_generate_tests(metafunc):
@@ -623,10 +684,11 @@ def pytest_generate_tests(metafunc):
             cases = discover()
         except FlowError as exc:
             raise pytest.UsageError(f"dv/runner.py: {exc}") from None
-        # under pytest-xdist the cases of one build go to one worker
+        workers = int(os.environ.get("PYTEST_XDIST_WORKER_COUNT") or 1)
+        # under pytest-xdist the cases of one build go to one worker (--dist loadgroup)
         params = [pytest.param(case, id=case.id,
                                marks=pytest.mark.xdist_group(build_dir(case).relative_to(BUILD_DIR).as_posix()))
-                  for case in cases]
+                  for case in run_order(cases, workers)]
         metafunc.parametrize("case", params)
 
 
@@ -636,3 +698,12 @@ def test_cocotb(case):
         pytest.xfail(f"{case.id}: {detail}")
     if outcome != "passed":
         pytest.fail(f"{case.id}: {outcome}: {detail}\nlog {log}:\n{tail(log)}", pytrace=False)
+
+
+if __name__ == "__main__":
+    if len(sys.argv) != 2 or sys.argv[1] != "--prebuild":
+        sys.exit("usage: runner.py --prebuild (builds JTG_PREBUILD at a time)")
+    try:
+        prebuild(int(os.environ.get("JTG_PREBUILD") or 1))
+    except FlowError as exc:
+        sys.exit(f"runner.py: {exc}")
