@@ -173,6 +173,16 @@ def prove(row, folder):
     return False, f"{name} not proved ({done[-1] if done else 'no result'}, log {work / 'proof.log'})"
 
 
+def weight(test):
+    """(builds the whole top, time limit) of a test module, to start the long mutants first."""
+    paths = list((REPO / "dv" / "tests").rglob(f"{test}.py"))
+    if not paths:
+        return (False, 0)
+    text = paths[0].read_text()
+    limit = re.search(r"^TIMEOUT_S\s*=\s*(\d+)", text, re.M)
+    return (not re.search(r"^TOPLEVEL\s*=", text, re.M), int(limit.group(1)) if limit else 0)
+
+
 def run_mutant(row):
     """Returns killed, survived (its tests ran and passed) or error, and a detail."""
     folder = WORK / row["id"]
@@ -250,9 +260,12 @@ def main():
             return row, "error", f"{' '.join(sorted(tests - good_tests))} fails without a mutant"
         return (row, *run_mutant(row))
 
+    # mutants whose tests build the whole top or run long start first
+    ordered = sorted(chosen, key=lambda row: max(map(weight, tests_of(row)), default=(False, 0)),
+                     reverse=True)
     killed = survived = waived = proved = 0
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for row, status, detail in pool.map(one, chosen):
+        for row, status, detail in pool.map(one, ordered):
             if status == "killed":
                 verdict = "killed"
                 killed += 1
