@@ -127,8 +127,14 @@ Verification
      - A whole ``.ci/run`` on eight cores took about 2,080 s: lint 165 s, the
        simulator's tests 310 s, elaboration 6 s, formal 25 s, coverage (the
        Verilator run of every first parameter set) 1,092 s and mutants 473 s.
-       The coverage step is dominated by the Verilator builds of the
-       eight-port configuration.
+       In that run coverage started the eight-port build only when a worker
+       reached its case, after the two-port build and many of its cases.
+       Coverage now builds its designs beside its cases, the largest first,
+       and runs beside the simulator's tests, elaboration and formal, and the
+       mutants of the top-level tests start first. The CI run of this revision
+       has not been timed. Its one run on a clean clone was cut short in lint
+       after 34 minutes, on a machine that other jobs held at a load average
+       of 70 to 100 with its memory nearly full.
    * - The late-merge cover point is not hit
      - ``make coverage`` gives 99.9% of lines and 99.3% of branches with the
        exclusions of ``dv/coverage_exclusions.txt``, and 22 of its 23 cover
