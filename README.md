@@ -92,9 +92,10 @@ set, so every module keeps a case in CI), and `make test-long` runs them. The
 long sets are the 512-flow sets of `test_sched` and `test_sched_long`.
 
 To save time on eight cores, the CI run starts `make coverage` after lint and
-runs it beside the simulator's tests, elaboration and formal. Coverage builds its Verilator designs three at a time
-beside its cases, the largest design first (`COV_PREBUILD`), and hands out the
-cases longest first by their time limits. The mutants start when coverage has
+runs it beside the simulator's tests, elaboration and formal. Coverage builds
+its Verilator designs three at a time beside its cases, the largest design
+first (`COV_PREBUILD`), and hands out the cases longest first by their time
+limits. The mutants start when coverage has
 ended, because its results are their baseline, and those of the top-level and
 long tests start first. Every check and every case of the serial run is kept.
 
