@@ -640,12 +640,15 @@ def build_order(cases):
 
 
 def run_order(cases, workers):
-    """Cases longest first, by their time limits, for pytest-xdist.
+    """Unit cases, then top-level ones, each longest first by their time limits.
 
-    Each worker is handed two cases at the start and runs the second only after
-    the first, so the longest cases are paired with the shortest ones.
+    The unit designs are small and build in the workers, while the top-level
+    builds run beside them (--prebuild). Each worker is handed two cases at the
+    start and runs the second only after the first, so the longest cases are
+    paired with the shortest ones.
     """
-    ranked = sorted(cases, key=lambda case: (-case.timeout_s, -design_weight(case)))
+    ranked = sorted(cases, key=lambda case: (design_weight(case) > 0, -case.timeout_s,
+                                             -design_weight(case)))
     if workers < 2 or len(ranked) < 2 * workers:
         return ranked
     heads = ranked[:workers]
