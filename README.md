@@ -94,10 +94,11 @@ long sets are the 512-flow sets of `test_sched` and `test_sched_long`.
 To save time on eight cores, the CI run starts `make coverage` after lint and
 runs it beside the simulator's tests, elaboration and formal. Coverage builds
 its Verilator designs three at a time beside its cases, the largest design
-first (`COV_PREBUILD`), and hands out the cases longest first by their time
-limits. The mutants start when coverage has
-ended, because its results are their baseline, and those of the top-level and
-long tests start first. Every check and every case of the serial run is kept.
+first (`COV_PREBUILD`). Its workers take the unit cases first, while those
+builds run, and then the top-level cases, each longest first by their time
+limits. The mutants start when coverage has ended, because its results are
+their baseline, and those of the top-level and long tests start first. Every
+check and every case of the serial run is kept.
 
 Parameters are `NUM_PORTS` (2, 4, 8), `FLOWS_PER_PORT` (64 to 512) and `WINDOW`
 (32, 64, 128). The default is 8, 512 and 64.
