@@ -342,11 +342,13 @@ def main():
 
     line_pct = percent(total[0], total[1])
     branch_pct = percent(total[2], total[3])
+    missed = 0
     for label, value in (("lines", line_pct), ("branches", branch_pct)):
         if value < TARGET:
             print(f"coverage: miss: {label} {value:.1f}% below the {TARGET:.0f}% target")
+            missed += 1
     print(f"coverage: lines {line_pct:.1f}%, branches {branch_pct:.1f}% (target {TARGET:.0f}%)")
-    return 0
+    return 1 if missed else 0
 
 
 if __name__ == "__main__":
