@@ -354,7 +354,10 @@ the profile table active in that cycle and the flow's profile state.
 The profile state (burst position, ramp gap, xorshift state) starts from the seed
 and ``A`` when the flow is placed at run start and when its entry is written. The
 xorshift state is advanced before it is used, so the first cell's gap uses the
-seed advanced once. Sequence numbers carry on from one run to the next. A cell
+seed advanced once. A ramp also starts over when the flow's previous cell was
+formed under another kind: its first gap is then the ``A`` of the ramp profile
+active in that cycle. A flow that an apply switches to a ramp therefore runs the
+ramp from its ``A``, as it would at run start. Sequence numbers carry on from one run to the next. A cell
 that was formed but not sent when the run stops is discarded, and its sequence
 number is given back to its flow, so the next run starts with that number and the
 flow table reads it as the next sequence. Writing a flow's entry sets its next

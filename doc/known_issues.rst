@@ -99,14 +99,6 @@ Function
        next head is read, so a starving run that begins right after a choice
        starts one cycle late. ``test_top_starvation`` fails on its two episodes
        of this kind, with ``irq_o`` one cycle later than the specification gives.
-   * - A ramp that takes over a flow at a profile apply starts from the wrong gap
-     - A flow that ran on/off bursts and is switched to a ramp by an apply forms
-       its first ramp cell as if its ramp gap were already ``max(G + STEP, B)``.
-       The specification keeps the ramp gap in the flow's profile state from run
-       start (the ``A`` of its first profile), and the model uses that value.
-       ``test_top_full_ports`` (``WholePortsAndMidRunApply``) fails from that cell
-       on. The specification says nothing further on a change of kind at an
-       apply, so it may be read the other way.
    * - ``test_saturated_sub_bank`` fails: statistics table reads and the
        snapshot sweep use free sub-bank slots only
      - A run of 800 updates to one sub-bank, the longest the bank budget

@@ -158,6 +158,7 @@ class FlowState:
     next_seq: int = 0
     burst_position: int = 0
     ramp_gap: int = 0
+    ramp_restart: bool = False
     random_state: int = 1
     generation: int = 0
     in_scheduler: bool = False
@@ -166,19 +167,23 @@ class FlowState:
     def restart_profile(self, profile: Profile) -> None:
         self.burst_position = 0
         self.ramp_gap = profile.a & GAP_MAX
+        self.ramp_restart = False
         self.random_state = self.config.seed & MASK32 or 1
 
 
 def next_gap(state: FlowState, profile: Profile) -> int:
     """Gap of the cell being formed, advancing the flow's profile state."""
     kind = profile.kind
+    if kind != KIND_RAMP:
+        state.ramp_restart = True
     if kind == KIND_ON_OFF:
         burst = profile.burst or 1
         gap = profile.a if state.burst_position < burst - 1 else profile.b
         state.burst_position = (state.burst_position + 1) % burst
         return gap & GAP_MAX
     if kind == KIND_RAMP:
-        gap = state.ramp_gap
+        gap = profile.a & GAP_MAX if state.ramp_restart else state.ramp_gap
+        state.ramp_restart = False
         step = signed40(profile.step)
         limit = profile.b & GAP_MAX
         following = gap + step

@@ -46,7 +46,7 @@ class WholePortsAndMidRunApply(JtgTest):
 
     CYCLE_LIMIT = 60_000
     SEED = 17
-    # the flow's ramp gap still holds the A of its first profile when the ramp takes over
+    # the ramp takes over from on/off bursts, so it starts from its own A
     APPLIED = Profile(kind=KIND_RAMP, length=160, a=cycles(80), b=cycles(40), step=(-cycles(2.5)) & GAP_MASK)
 
     async def scenario(self):

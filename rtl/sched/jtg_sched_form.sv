@@ -232,7 +232,8 @@ module jtg_sched_form
   // ideal time and due of the cell formed now
   flow_setup_t f1_setup;
   flow_state_t f1_state;
-  logic f1_fresh;
+  logic f1_restart;
+  logic f1_ramp_restart;
   ideal_t f1_ideal;
   cycle_t f1_paced_start;
   logic f1_cell;
@@ -242,7 +243,8 @@ module jtg_sched_form
 
   assign f1_setup = f1_flow_word.setup;
   assign f1_state = f1_flow_word.state;
-  assign f1_fresh = f1_state.fresh || f1_mode_q != FormNext;
+  assign f1_restart = f1_mode_q != FormNext;
+  assign f1_ramp_restart = f1_state.ramp_restart || f1_restart;
 
   // a number given back at the last stop is used again
   assign f1_given_back = given_back_q[f1_flow_q];
@@ -286,13 +288,13 @@ module jtg_sched_form
   gap_t f1_ramp;
 
   always_comb begin
-    f1_xorshift = f1_fresh ? ((f1_setup.seed == '0) ? 32'd1 : f1_setup.seed) : f1_state.xorshift;
+    f1_xorshift = f1_restart ? ((f1_setup.seed == '0) ? 32'd1 : f1_setup.seed) : f1_state.xorshift;
     f1_xorshift = xorshift_step(f1_xorshift);
     f1_product = f1_xorshift[31:16] * profile_i.gap_b[GapBits-1:FracBits];
     f1_burst = (profile_i.burst == '0) ? 16'd1 : profile_i.burst;
-    f1_position = f1_fresh ? '0 : f1_state.burst_position;
+    f1_position = f1_restart ? '0 : f1_state.burst_position;
     f1_next_position = (f1_position >= f1_burst - 1'b1) ? '0 : f1_position + 1'b1;
-    f1_ramp = f1_fresh ? profile_i.gap_a :
+    f1_ramp = f1_ramp_restart ? profile_i.gap_a :
         ramp_next(f1_state.ramp_gap, profile_i.step, profile_i.gap_b);
     unique case (profile_i.kind)
       ProfileOnOff: f1_gap = (f1_position < f1_burst - 1'b1) ? profile_i.gap_a : profile_i.gap_b;
@@ -335,7 +337,7 @@ module jtg_sched_form
     f2_word_q.info.length <= clamp_length(profile_i.length);
     f2_word_q.info.seq <= f1_seq;
     f2_flow_word_q.setup <= f1_setup;
-    f2_flow_word_q.state.fresh <= 1'b0;
+    f2_flow_word_q.state.ramp_restart <= profile_i.kind != ProfileRamp;
     f2_flow_word_q.state.next_seq <= f1_next_seq;
     f2_flow_word_q.state.burst_position <= f1_next_position;
     f2_flow_word_q.state.ramp_gap <= f1_ramp;
@@ -388,11 +390,11 @@ module jtg_sched_form
 
   always_comb begin
     table_word.setup                = table_setup_q;
-    table_word.state.fresh          = 1'b1;
+    table_word.state.ramp_restart          = 1'b1;
     table_word.state.next_seq       = table_word.setup.initial_seq;
     table_word.state.burst_position = '0;
     table_word.state.ramp_gap       = '0;
-    table_word.state.xorshift       = '0;
+    table_word.state.xorshift       = (table_setup_q.seed == '0) ? 32'd1 : table_setup_q.seed;
   end
 
   always_comb begin
@@ -562,6 +564,5 @@ module jtg_sched_form
   // while flushing
   `JTG_ASSERT(NoChoiceInFlush, flush_i |-> !choose_i)
   `JTG_ASSERT(ChosenNotGivenBack, choose_i |-> !given_back_q[choose_flow_i])
-  `JTG_ASSERT(FreshNotGivenBack, f1_valid_q && f1_state.fresh |-> !f1_given_back)
 
 endmodule

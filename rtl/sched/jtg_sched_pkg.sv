@@ -55,7 +55,7 @@ package jtg_sched_pkg;
 
   // transmit flow table entry, profile and sequence state
   typedef struct packed {
-    logic        fresh;
+    logic        ramp_restart;
     seq_t        next_seq;
     logic [15:0] burst_position;
     gap_t        ramp_gap;

@@ -70,10 +70,10 @@ class Flow:
         self.offset = offset
         self.seed = seed
         self.next_seq = seq
-        self.fresh = True
+        self.ramp_restart = True
         self.position = 0
         self.ramp = 0
-        self.x = 0
+        self.x = seed or 1
         self.ideal = 0
         self.gap = 0
         self.paced = False
@@ -158,17 +158,17 @@ class Model:
     # formation of the next cell of a flow
     def form(self, flow, mode, ideal=None):
         profile = self.active[flow.profile]
-        fresh = flow.fresh or mode != "next"
+        restart = mode != "next"
         if mode == "next":
             new_ideal = ideal if flow.paced else flow.ideal + flow.gap
         elif mode == "drop":
             new_ideal = flow.ideal
         else:
             new_ideal = ideal
-        x = xorshift((flow.seed or 1) if fresh else flow.x)
-        position = 0 if fresh else flow.position
+        x = xorshift((flow.seed or 1) if restart else flow.x)
+        position = 0 if restart else flow.position
         burst = profile.n or 1
-        ramp = profile.a if fresh else ramp_next(flow.ramp, profile.step, profile.b)
+        ramp = profile.a if restart or flow.ramp_restart else ramp_next(flow.ramp, profile.step, profile.b)
         if profile.kind == ON_OFF:
             gap = profile.a if position < burst - 1 else profile.b
         elif profile.kind == RAMP:
@@ -180,7 +180,7 @@ class Model:
         cell = Cell(flow.index, flow.channel, ceil_ideal(new_ideal), clamp_length(profile.length),
                     flow.next_seq, flow.tag, 0)
         flow.ideal, flow.gap, flow.paced = new_ideal, gap, profile.kind == PACED
-        flow.x, flow.ramp, flow.fresh = x, ramp, False
+        flow.x, flow.ramp, flow.ramp_restart = x, ramp, profile.kind != RAMP
         flow.position = 0 if position >= burst - 1 else position + 1
         flow.next_seq = (flow.next_seq + 1) & MASK32
         flow.linked = True
