@@ -11,11 +11,22 @@ Flow scheduler
 
 This section is the reviewed pipeline that the scheduler is being rebuilt to.
 The RTL has its six-entry holding set, its due compares by the sign of the
-difference and its sequence give-back at run stop. The registered queue heads,
-the split choice, the single cell store and the split formation are not built
-yet. Today's scheduler completes each queue head from its store's read data and
-chooses in the same cycle, which is the path that misses the clock (see the
-known issues).
+difference, its sequence give-back at run stop and the split formation. The
+formation reads its flop arrays with the committed flow in the commit cycle,
+forms the successor's due ``D_{j+1}`` there and registers it, and makes the two
+partial products of the random gap. Stages F1 and F2 are as in the Formation
+table, except that ``I_{j+2} = I + G`` is added in F2 from the registered gap,
+ahead of the ideal RAM write, so that F1 holds only the gap and delta adds. The
+enable bit sits beside the stale and linked bits, and both the stale and the
+enable bit of the commit are forwarded from a flow write in that cycle. The
+formation gives the successor's delta, paced flag and paced due as outputs for
+the order stage, and the cell-store write at the end of F1. The paced due is
+still formed from the builder's planned first-beat cycle, not from
+``free_beats_o``. The registered queue heads, the split choice and the single
+cell store are not built yet, so the queues still take each cell's fields at
+placement. Today's scheduler completes each queue head from its store's read
+data and chooses in the same cycle, which is the path that misses the clock
+(see the known issues).
 
 Every port has its own scheduler. It holds the port's wheel (coarse and fine
 slots), a wheel queue and a late queue for each of the eight channels, the
@@ -370,7 +381,10 @@ whether it chooses or drops, takes that slot, so the cell then uses the slot of
 ``w + 2`` and is placed in ``w + 4``, as the specification states. One formation
 slot a cycle means that at most one cell is placed in a cycle. At run start every
 enabled flow is formed and placed in the wheel in flow order, at least
-``FLOWS_PER_PORT + 16`` cycles before it can be due.
+``FLOWS_PER_PORT + 16`` cycles before it can be due. The run start restarts the
+xorshift state, which the flop array does not hold yet, so the start sequencer
+reads each flow's entry one cycle ahead of its formation slot and forms the
+restarted half from the seed in the slot itself.
 
 Offers and starvation
 ~~~~~~~~~~~~~~~~~~~~~

@@ -23,10 +23,16 @@ Timing and area
        profile RAM's read address. It missed by 1,933 ps (-484 ps by the
        synthesis estimate of the layout) with 188,245 cells before the holding
        set grew from four entries to six. The whole design gives -2,074.4 ps
-       and -235 ps by the estimate (``make synth``). The pipelined scheduler of
-       the design manual (registered queue heads, a choice split over two
-       cycles, one cell store per port, a split formation) was reviewed but is
-       not built yet.
+       and -235 ps by the estimate (``make synth``). The formation is now split
+       as the design manual describes, but the registered queue heads, the
+       split choice and the single cell store are not built yet. With the split
+       formation one port's scheduler misses the clock by 1,757.8 ps with
+       305,782 cells (``make synth-unit UNIT=jtg_sched``), on a path of 84
+       levels from the placement register through the holding set and today's
+       choice to the committed flow's profile number, the copy of ``B`` and the
+       random gap's partial products. The worst paths inside the formation
+       itself were the write-back of F2 forwarded into F1 (-1,114.6 ps) and the
+       72-bit add of ``I + G`` in F2 (-439.3 ps).
    * - Builder and credit manager paths fail in the whole design
      - The scheduler's descriptor valid and consume outputs come from its
        choice without a register, so the builder's staged-slot load and
@@ -99,6 +105,11 @@ Function
        next head is read, so a starving run that begins right after a choice
        starts one cycle late. ``test_top_starvation`` fails on its two episodes
        of this kind, with ``irq_o`` one cycle later than the specification gives.
+   * - A flow enabled by a write during the run start sequence can be linked twice
+     - A flow write that enables a flow is taken as an enable of an unlinked
+       flow while the start sequencer has not yet reached that flow, and the
+       sequencer then forms the flow's start cell as well. ``NoDoubleLink``
+       fires in that case. No test writes a flow during the start sequence.
    * - ``test_saturated_sub_bank`` fails: statistics table reads and the
        snapshot sweep use free sub-bank slots only
      - A run of 800 updates to one sub-bank, the longest the bank budget

@@ -17,6 +17,7 @@ rtl/sched/jtg_sched_wheel.sv
 rtl/sched/jtg_sched_queue.sv
 rtl/sched/jtg_sched_links.sv
 rtl/sched/jtg_sched_choice.sv
+rtl/sched/jtg_sched_gap.sv
 rtl/sched/jtg_sched_form.sv
 rtl/sched/jtg_sched_profile.sv
 rtl/sched/jtg_sched_slip.sv

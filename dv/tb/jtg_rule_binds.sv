@@ -33,10 +33,10 @@ module jtg_sched_form_profile_rule (
     input logic write_back_i
 );
 
-  // the profile is taken in F1 and carried by F2 and the write-back
+  // the profile is taken in F1 and carried by F2, which places and writes back
   `JTG_ASSERT(ProfileAfterRead, f1_valid_i |-> $past(profile_read_i))
   `JTG_ASSERT(PlaceAfterProfile, place_i |-> $past(f1_valid_i))
-  `JTG_ASSERT(WriteBackAfterProfile, write_back_i |-> $past(f1_valid_i, 2))
+  `JTG_ASSERT(WriteBackAfterProfile, write_back_i |-> $past(f1_valid_i))
 
 endmodule
 
@@ -46,5 +46,5 @@ bind jtg_sched_form jtg_sched_form_profile_rule u_profile_rule (
     .profile_read_i(profile_read_o),
     .f1_valid_i    (f1_valid_q),
     .place_i       (place_o),
-    .write_back_i  (wb_valid_q)
+    .write_back_i  (f2_valid_q)
 );

@@ -194,9 +194,17 @@ module jtg_sched
   logic [FlowBits-1:0] choice_flow;
   channel_t choice_channel;
   cell_word_t choice_word;
+  logic enabled;
+  delta_t successor_delta;
+  logic successor_paced;
+  cycle_t paced_due;
   logic profile_read;
   logic [ProfileBits-1:0] profile_index;
+  logic [GapIntBits-1:0] profile_spread;
   profile_t profile_active;
+  logic store_write;
+  logic [FlowBits-1:0] store_flow;
+  cell_info_t store_info;
   logic place;
   logic place_start;
   logic [FlowBits-1:0] place_flow;
@@ -208,37 +216,44 @@ module jtg_sched
   jtg_sched_form #(
       .FLOWS_PER_PORT(FLOWS_PER_PORT)
   ) u_form (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .sweep_i         (sweep),
-      .sweep_flow_i    (sweep_count_q[FlowBits-1:0]),
-      .run_cycle_i     (run_cycle_q),
-      .running_i       (live),
-      .flush_i         (clear),
-      .choose_i        (choose),
-      .choose_flow_i   (choice_flow),
-      .choose_due_i    (choice_word.due),
-      .choose_length_i (choice_word.info.length),
-      .planned_free_i  (planned_free_i),
-      .stale_o         (stale),
-      .start_i         (start),
-      .start_busy_o    (start_busy),
-      .profile_read_o  (profile_read),
-      .profile_index_o (profile_index),
-      .profile_i       (profile_active),
-      .place_o         (place),
-      .place_start_o   (place_start),
-      .place_flow_o    (place_flow),
-      .place_channel_o (place_channel),
-      .place_word_o    (place_word),
-      .table_i         (table_flow),
-      .table_write_i   (table_req_i.write),
-      .table_flow_i    (table_req_i.index[FlowBits-1:0]),
-      .table_setup_i   (flow_write),
-      .table_done_o    (flow_done),
-      .table_data_o    (flow_data),
-      .zero_slip_o     (zero_slip),
-      .zero_slip_flow_o(zero_slip_flow)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .sweep_i          (sweep),
+      .sweep_flow_i     (sweep_count_q[FlowBits-1:0]),
+      .run_cycle_i      (run_cycle_q),
+      .running_i        (live),
+      .flush_i          (clear),
+      .choose_i         (choose),
+      .choose_flow_i    (choice_flow),
+      .choose_due_i     (choice_word.due),
+      .planned_free_i   (planned_free_i),
+      .stale_o          (stale),
+      .enabled_o        (enabled),
+      .successor_delta_o(successor_delta),
+      .successor_paced_o(successor_paced),
+      .paced_due_o      (paced_due),
+      .start_i          (start),
+      .start_busy_o     (start_busy),
+      .profile_read_o   (profile_read),
+      .profile_index_o  (profile_index),
+      .profile_spread_i (profile_spread),
+      .profile_i        (profile_active),
+      .store_write_o    (store_write),
+      .store_flow_o     (store_flow),
+      .store_info_o     (store_info),
+      .place_o          (place),
+      .place_start_o    (place_start),
+      .place_flow_o     (place_flow),
+      .place_channel_o  (place_channel),
+      .place_word_o     (place_word),
+      .table_i          (table_flow),
+      .table_write_i    (table_req_i.write),
+      .table_flow_i     (table_req_i.index[FlowBits-1:0]),
+      .table_setup_i    (flow_write),
+      .table_done_o     (flow_done),
+      .table_data_o     (flow_data),
+      .zero_slip_o      (zero_slip),
+      .zero_slip_flow_o (zero_slip_flow)
   );
 
   jtg_sched_profile u_profile (
@@ -249,6 +264,7 @@ module jtg_sched
       .apply_i       (events_i.apply),
       .form_read_i   (profile_read),
       .form_index_i  (profile_index),
+      .form_spread_o (profile_spread),
       .form_profile_o(profile_active),
       .table_i       (table_profile),
       .table_write_i (table_req_i.write),
@@ -480,7 +496,8 @@ module jtg_sched
                     request_data[7*AxilDataBits-1:6*AxilDataBits+8],
                     request_data[5*AxilDataBits-1:4*AxilDataBits+8],
                     request_data[3*AxilDataBits-1:2*AxilDataBits+8], request_data[15:10], accept_i.flow[15:FlowBits], migrating,
-                    table_req_i.index[TableIndexBits-1:FlowBits], wheel_busy};
+                    table_req_i.index[TableIndexBits-1:FlowBits], wheel_busy, enabled,
+                    successor_delta, successor_paced, paced_due, store_write, store_flow, store_info};
 
   `JTG_ASSERT_STATIC(FlowsPowerOfTwo, FLOWS_PER_PORT == (1 << FlowBits))
   `JTG_ASSERT_STATIC(PortInRange, PORT < NUM_PORTS)

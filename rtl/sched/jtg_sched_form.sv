@@ -14,20 +14,29 @@ module jtg_sched_form
     input  cycle_t                          run_cycle_i,
     input  logic                            running_i,
     input  logic                            flush_i,
-    // choice of this cycle
+    // commit of this cycle
     input  logic                            choose_i,
     input  logic        [     FlowBits-1:0] choose_flow_i,
     input  cycle_t                          choose_due_i,
-    input  cell_len_t                       choose_length_i,
     input  cycle_t                          planned_free_i,
     output logic                            stale_o,
+    output logic                            enabled_o,
+    // successor of the committed cell, for the order stage
+    output delta_t                          successor_delta_o,
+    output logic                            successor_paced_o,
+    output cycle_t                          paced_due_o,
     // run start placement of every flow
     input  logic                            start_i,
     output logic                            start_busy_o,
     // active profile of the flow being formed
     output logic                            profile_read_o,
     output logic        [  ProfileBits-1:0] profile_index_o,
+    input  logic        [   GapIntBits-1:0] profile_spread_i,
     input  profile_t                        profile_i,
+    // cell store write at the end of F1
+    output logic                            store_write_o,
+    output logic        [     FlowBits-1:0] store_flow_o,
+    output cell_info_t                      store_info_o,
     // formed cell, placed in this cycle
     output logic                            place_o,
     output logic                            place_start_o,
@@ -46,24 +55,21 @@ module jtg_sched_form
 );
 
   localparam int unsigned WordBits = AxilDataBits;
+  localparam int unsigned HalfBits = 16;
 
-  function automatic gap_t ramp_next(gap_t gap, gap_t step, gap_t limit);
-    logic [GapBits:0] sum;
-    sum = {1'b0, gap} + {step[GapBits-1], step};
-    // the top bit of the sum is a carry for a rising ramp and a borrow for a falling one
-    if (!step[GapBits-1]) begin
-      return (sum[GapBits] || sum[GapBits-1:0] > limit) ? limit : sum[GapBits-1:0];
-    end
-    return (sum[GapBits] || sum[GapBits-1:0] < limit) ? limit : sum[GapBits-1:0];
+  typedef logic [HalfBits-1:0] half_t;
+
+  function automatic half_t next_half(logic [31:0] state);
+    return half_t'(xorshift_step(state) >> HalfBits);
   endfunction
 
-  // per-flow bits in flops
+  // per-flow formation fields in flops, read with the committed flow
+  form_fields_t fields_q[FLOWS_PER_PORT];
+  logic [ProfileBits-1:0] profile_q[FLOWS_PER_PORT];
+  logic [FLOWS_PER_PORT-1:0] enable_q;
   logic [FLOWS_PER_PORT-1:0] linked_q;
   logic [FLOWS_PER_PORT-1:0] stale_q;
   logic [FLOWS_PER_PORT-1:0] given_back_q;
-  logic [ProfileBits-1:0] profile_q[FLOWS_PER_PORT];
-
-  assign stale_o = stale_q[choose_flow_i];
 
   // flow and ideal RAMs
   logic flow_read;
@@ -107,10 +113,6 @@ module jtg_sched_form
       .write_data_i(ideal_write_data)
   );
 
-  // start sequencer
-  logic start_busy_q;
-  logic [FlowBits-1:0] start_flow_q;
-
   // table operation state
   logic table_pending_q;
   logic table_write_q;
@@ -118,109 +120,233 @@ module jtg_sched_form
   flow_setup_t table_setup_q;
   logic enable_pending_q;
   logic [FlowBits-1:0] enable_flow_q;
-  cycle_t enable_cycle_q;
-  logic wb_valid_q;
+  cycle_t enable_due_q;
+  logic f2_valid_q;
   logic table_write_go;
   logic table_read_go;
+  logic table_hits_choice;
+  logic [FlowBits-1:0] f0_flow;
+  logic table_hits_f0;
 
-  // read port: the choice, then run start, then enabling, then software
+  // a written entry restarts the xorshift state from its seed
+  half_t table_half;
+
+  assign table_half = next_half(seed_state(table_setup_q.seed));
+  assign table_hits_choice = table_write_go && table_flow_q == choose_flow_i;
+  assign table_hits_f0 = table_write_go && table_flow_q == f0_flow;
+
+  // stale and enable of the commit, forwarded from a write in this cycle
+  assign stale_o = stale_q[choose_flow_i] || (table_hits_choice && linked_q[choose_flow_i]);
+  assign enabled_o = table_hits_choice ? table_setup_q.enable : enable_q[choose_flow_i];
+
+  // start sequencer, one read ahead of its formation slot
+  logic start_busy_q;
+  logic [FlowBits-1:0] start_flow_q;
+  logic start_read_q;
+  logic [FlowBits-1:0] start_read_flow_q;
+
+  // formation slot: the commit, then run start, then enabling; software reads take free cycles
   form_mode_e f0_mode;
   logic f0_valid;
-  logic [FlowBits-1:0] f0_flow;
+  logic f0_enabled;
   logic start_go;
+  logic start_read;
   logic enable_go;
 
   always_comb begin
-    f0_valid = 1'b0;
-    f0_mode = FormNext;
-    f0_flow = choose_flow_i;
-    start_go = 1'b0;
+    f0_valid  = 1'b0;
+    f0_mode   = FormNext;
+    f0_flow   = choose_flow_i;
+    start_go  = 1'b0;
     enable_go = 1'b0;
-    table_read_go = 1'b0;
     if (choose_i) begin
       f0_valid = 1'b1;
       f0_mode  = stale_o ? FormDrop : FormNext;
-    end else if (start_busy_q) begin
+    end else if (start_read_q) begin
       f0_valid = 1'b1;
       f0_mode  = FormStart;
-      f0_flow  = start_flow_q;
+      f0_flow  = start_read_flow_q;
       start_go = 1'b1;
     end else if (enable_pending_q) begin
       f0_valid  = 1'b1;
       f0_mode   = FormEnable;
       f0_flow   = enable_flow_q;
       enable_go = 1'b1;
-    end else if (table_pending_q && !table_write_q && !sweep_i) begin
-      f0_flow = table_flow_q;
-      table_read_go = 1'b1;
     end
   end
 
-  assign flow_read       = f0_valid || table_read_go;
-  assign flow_read_addr  = f0_flow;
-  assign profile_read_o  = f0_valid;
-  assign profile_index_o = profile_q[f0_flow];
+  assign f0_enabled = table_hits_f0 ? table_setup_q.enable : enable_q[f0_flow];
+
+  // the start's own formation slot needs no read, its word was read a cycle before
+  logic f0_read;
+
+  assign f0_read = f0_valid && f0_mode != FormStart;
+  assign start_read = start_busy_q && !f0_read;
+  assign table_read_go = table_pending_q && !table_write_q && !sweep_i && !f0_read && !start_busy_q;
+  assign flow_read = f0_read || start_read || table_read_go;
+
+  always_comb begin
+    flow_read_addr = f0_flow;
+    if (start_read) begin
+      flow_read_addr = start_flow_q;
+    end else if (table_read_go) begin
+      flow_read_addr = table_flow_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_busy_q <= 1'b0;
       start_flow_q <= '0;
+      start_read_q <= 1'b0;
     end else if (start_i) begin
       start_busy_q <= 1'b1;
       start_flow_q <= '0;
+      start_read_q <= 1'b0;
     end else if (flush_i) begin
       start_busy_q <= 1'b0;
-    end else if (start_go) begin
-      start_flow_q <= start_flow_q + 1'b1;
-      if (start_flow_q == FlowBits'(FLOWS_PER_PORT - 1)) begin
-        start_busy_q <= 1'b0;
+      start_read_q <= 1'b0;
+    end else begin
+      start_read_q <= start_read;
+      if (start_read) begin
+        start_flow_q <= start_flow_q + 1'b1;
+        if (start_flow_q == FlowBits'(FLOWS_PER_PORT - 1)) begin
+          start_busy_q <= 1'b0;
+        end
       end
     end
   end
 
-  assign start_busy_o = start_busy_q;
+  always_ff @(posedge clk_i) begin
+    start_read_flow_q <= start_flow_q;
+  end
 
-  // F1: RAM data, forwarded from a write of the read cycle or of this cycle
-  logic f1_valid_q;
-  form_mode_e f1_mode_q;
-  logic [FlowBits-1:0] f1_flow_q;
-  cycle_t f1_due_q;
-  logic [BeatCountBits-1:0] f1_beats_q;
-  cycle_t f1_planned_q;
-  cycle_t f1_cycle_q;
-  logic f1_kill_q;
+  assign start_busy_o = start_busy_q || start_read_q;
+
+  // RAM data of the cycle after a read, forwarded from a write in the read cycle or in this one
+  logic [FlowBits-1:0] read_flow_q;
   logic flow_collided_q;
   flow_word_t flow_collided_data_q;
   logic ideal_collided_q;
   ideal_word_t ideal_collided_data_q;
+  flow_word_t start_word;
+
+  always_ff @(posedge clk_i) begin
+    read_flow_q           <= flow_read_addr;
+    flow_collided_q       <= flow_write && flow_write_addr == flow_read_addr;
+    flow_collided_data_q  <= flow_write_data;
+    ideal_collided_q      <= ideal_write && ideal_write_addr == flow_read_addr;
+    ideal_collided_data_q <= ideal_write_data;
+  end
+
+  always_comb begin
+    if (flow_write && flow_write_addr == read_flow_q) start_word = flow_write_data;
+    else if (flow_collided_q) start_word = flow_collided_data_q;
+    else start_word = flow_read_data;
+  end
+
+  // commit-cycle reads of the formation fields
+  delta_t f0_delta;
+  half_t f0_half;
+  logic [BeatCountBits-1:0] f0_beats;
+  logic f0_paced;
+  channel_t f0_channel;
+  logic [ProfileBits-1:0] f0_profile;
+  cycle_t f0_paced_start;
+  logic [6:0] f0_paced_low;
+  cycle_t f0_paced_due;
+  cycle_t f0_due;
+
+  always_comb begin
+    f0_delta   = fields_q[f0_flow].delta;
+    f0_half    = fields_q[f0_flow].half;
+    f0_beats   = fields_q[f0_flow].beats;
+    f0_paced   = fields_q[f0_flow].paced;
+    f0_channel = fields_q[f0_flow].channel;
+    f0_profile = profile_q[f0_flow];
+    if (table_hits_f0) begin
+      f0_half    = table_half;
+      f0_channel = table_setup_q.channel;
+      f0_profile = table_setup_q.profile;
+    end else if (f0_mode == FormStart) begin
+      f0_half    = next_half(seed_state(start_word.setup.seed));
+      f0_channel = start_word.setup.channel;
+    end
+  end
+
+  // the paced successor starts at c + 2 or when the port is free, and the beat count adds
+  // into the low bits with the upper bits incremented ahead
+  logic [CycleBits-7:0] f0_paced_upper;
+
+  always_comb begin
+    f0_paced_start = run_cycle_i + cycle_t'(PlacementDelay);
+    if (cycle_lt(f0_paced_start, planned_free_i)) begin
+      f0_paced_start = planned_free_i;
+    end
+    f0_paced_upper = f0_paced_start[CycleBits-1:6] + 1'b1;
+    f0_paced_low = {1'b0, f0_paced_start[5:0]} + 7'(f0_beats);
+    f0_paced_due = f0_paced_low[6] ? {f0_paced_upper, f0_paced_low[5:0]} :
+        {f0_paced_start[CycleBits-1:6], f0_paced_low[5:0]};
+    f0_due = choose_due_i + cycle_t'(f0_delta);
+    if (f0_mode == FormDrop) begin
+      f0_due = choose_due_i;
+    end else if (f0_paced) begin
+      f0_due = f0_paced_due;
+    end
+  end
+
+  assign successor_delta_o = f0_delta;
+  assign successor_paced_o = f0_paced;
+  assign paced_due_o       = f0_paced_due;
+  assign profile_read_o    = f0_valid;
+  assign profile_index_o   = f0_profile;
+
+  // two 8x16 partial products of the random spread
+  spread_part_t f0_part_low;
+  spread_part_t f0_part_high;
+
+  assign f0_part_low  = f0_half * profile_spread_i[7:0];
+  assign f0_part_high = f0_half * profile_spread_i[15:8];
+
+  // F1: gap, delta and the successor's fields
+  logic f1_valid_q;
+  form_mode_e f1_mode_q;
+  logic [FlowBits-1:0] f1_flow_q;
+  cycle_t f1_due_q;
+  logic f1_paced_q;
+  cycle_t f1_enable_due_q;
+  channel_t f1_channel_q;
+  spread_part_t f1_part_low_q;
+  spread_part_t f1_part_high_q;
+  flow_word_t f1_start_word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f1_valid_q <= 1'b0;
     end else begin
-      f1_valid_q <= f0_valid && !flush_i;
+      f1_valid_q <= f0_valid && (f0_mode == FormNext || f0_enabled) && !flush_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    f1_mode_q             <= f0_mode;
-    f1_flow_q             <= f0_flow;
-    f1_due_q              <= choose_due_i;
-    f1_beats_q            <= cell_beats(choose_length_i);
-    f1_planned_q          <= planned_free_i;
-    f1_cycle_q            <= enable_go ? enable_cycle_q : run_cycle_i;
-    f1_kill_q             <= 1'b0;
-    flow_collided_q       <= flow_write && flow_write_addr == f0_flow;
-    flow_collided_data_q  <= flow_write_data;
-    ideal_collided_q      <= ideal_write && ideal_write_addr == f0_flow;
-    ideal_collided_data_q <= ideal_write_data;
+    f1_mode_q       <= f0_mode;
+    f1_flow_q       <= f0_flow;
+    f1_due_q        <= f0_due;
+    f1_paced_q      <= f0_paced && f0_mode == FormNext;
+    f1_enable_due_q <= enable_due_q;
+    f1_channel_q    <= f0_channel;
+    f1_part_low_q   <= f0_part_low;
+    f1_part_high_q  <= f0_part_high;
+    f1_start_word_q <= start_word;
   end
 
   flow_word_t  f1_flow_word;
   ideal_word_t f1_ideal_word;
 
+  // a table write in F1 is not taken, the formation is then killed
   always_comb begin
-    if (flow_write && !table_write_go && flow_write_addr == f1_flow_q)
+    if (f1_mode_q == FormStart) f1_flow_word = f1_start_word_q;
+    else if (flow_write && !table_write_go && flow_write_addr == f1_flow_q)
       f1_flow_word = flow_write_data;
     else if (flow_collided_q) f1_flow_word = flow_collided_data_q;
     else f1_flow_word = flow_read_data;
@@ -233,10 +359,8 @@ module jtg_sched_form
   flow_setup_t f1_setup;
   flow_state_t f1_state;
   logic f1_restart;
-  logic f1_ramp_restart;
   ideal_t f1_ideal;
-  cycle_t f1_paced_start;
-  logic f1_cell;
+  cycle_t f1_due;
   logic f1_given_back;
   seq_t f1_seq;
   seq_t f1_next_seq;
@@ -244,7 +368,6 @@ module jtg_sched_form
   assign f1_setup = f1_flow_word.setup;
   assign f1_state = f1_flow_word.state;
   assign f1_restart = f1_mode_q != FormNext;
-  assign f1_ramp_restart = f1_state.ramp_restart || f1_restart;
 
   // a number given back at the last stop is used again
   assign f1_given_back = given_back_q[f1_flow_q];
@@ -252,60 +375,84 @@ module jtg_sched_form
   assign f1_next_seq = f1_given_back ? f1_state.next_seq : f1_state.next_seq + 1'b1;
 
   always_comb begin
-    f1_paced_start = f1_due_q;
-    if (cycle_lt(f1_paced_start, f1_cycle_q + cycle_t'(PlacementDelay))) begin
-      f1_paced_start = f1_cycle_q + cycle_t'(PlacementDelay);
-    end
-    if (cycle_lt(f1_paced_start, f1_planned_q)) begin
-      f1_paced_start = f1_planned_q;
-    end
     unique case (f1_mode_q)
       FormNext: begin
-        if (f1_ideal_word.paced) begin
-          f1_ideal = {f1_paced_start + cycle_t'(f1_beats_q), FracBits'(0)};
-        end else begin
-          f1_ideal = f1_ideal_word.ideal + IdealBits'(f1_ideal_word.gap);
-        end
+        f1_ideal = f1_paced_q ? {f1_due_q, FracBits'(0)} : f1_ideal_word.successor;
+        f1_due   = f1_due_q;
       end
-      FormDrop:  f1_ideal = f1_ideal_word.ideal;
-      FormStart: f1_ideal = {cycle_t'(f1_setup.offset), FracBits'(0)};
+      FormDrop: begin
+        f1_ideal = f1_ideal_word.current;
+        f1_due   = f1_due_q;
+      end
+      FormStart: begin
+        f1_ideal = {cycle_t'(f1_setup.offset), FracBits'(0)};
+        f1_due   = cycle_t'(f1_setup.offset);
+      end
       default: begin
-        f1_ideal = {
-          f1_cycle_q + cycle_t'(PlacementDelay) + cycle_t'(f1_setup.offset), FracBits'(0)
-        };
+        f1_ideal = {f1_enable_due_q, FracBits'(0)};
+        f1_due   = f1_enable_due_q;
       end
     endcase
-    f1_cell = (f1_mode_q == FormNext) || f1_setup.enable;
   end
 
-  // gap engine, first stage
+  // gap, delta and profile state of the cell formed now
   logic [31:0] f1_xorshift;
-  logic [31:0] f1_product;
-  logic [15:0] f1_burst;
-  logic [15:0] f1_position;
   logic [15:0] f1_next_position;
+  gap_sum_t f1_ramp_sum;
   gap_t f1_gap;
-  gap_t f1_ramp;
+  delta_t f1_delta;
+
+  jtg_sched_gap u_gap (
+      .profile_i  (profile_i),
+      .restart_i  (f1_restart),
+      .state_i    (f1_state),
+      .seed_i     (f1_setup.seed),
+      .fraction_i (f1_ideal[FracBits-1:0]),
+      .part_low_i (f1_part_low_q),
+      .part_high_i(f1_part_high_q),
+      .gap_o      (f1_gap),
+      .delta_o    (f1_delta),
+      .ramp_sum_o (f1_ramp_sum),
+      .xorshift_o (f1_xorshift),
+      .position_o (f1_next_position)
+  );
+
+  // successor fields to the cell store
+  cell_info_t f1_info;
 
   always_comb begin
-    f1_xorshift = f1_restart ? ((f1_setup.seed == '0) ? 32'd1 : f1_setup.seed) : f1_state.xorshift;
-    f1_xorshift = xorshift_step(f1_xorshift);
-    f1_product = f1_xorshift[31:16] * profile_i.gap_b[GapBits-1:FracBits];
-    f1_burst = (profile_i.burst == '0) ? 16'd1 : profile_i.burst;
-    f1_position = f1_restart ? '0 : f1_state.burst_position;
-    f1_next_position = (f1_position >= f1_burst - 1'b1) ? '0 : f1_position + 1'b1;
-    f1_ramp = f1_ramp_restart ? profile_i.gap_a :
-        ramp_next(f1_state.ramp_gap, profile_i.step, profile_i.gap_b);
-    unique case (profile_i.kind)
-      ProfileOnOff: f1_gap = (f1_position < f1_burst - 1'b1) ? profile_i.gap_a : profile_i.gap_b;
-      ProfileRamp: f1_gap = f1_ramp;
-      default: f1_gap = profile_i.gap_a;
-    endcase
+    f1_info.tag    = f1_setup.tag;
+    f1_info.length = clamp_length(profile_i.length);
+    f1_info.seq    = f1_seq;
   end
 
-  // F2: placement and the second gap stage
-  logic f2_valid_q;
-  logic f2_place_q;
+  assign store_write_o = f1_valid_q && !flush_i;
+  assign store_flow_o  = f1_flow_q;
+  assign store_info_o  = f1_info;
+
+  // formation fields of the new cell, unless a table write to the flow takes them
+  form_fields_t f1_fields;
+
+  always_comb begin
+    f1_fields.delta   = f1_delta;
+    f1_fields.half    = next_half(f1_xorshift);
+    f1_fields.beats   = cell_beats(f1_info.length);
+    f1_fields.paced   = profile_i.kind == ProfilePaced;
+    f1_fields.channel = (f1_mode_q == FormStart) ? f1_setup.channel : f1_channel_q;
+  end
+
+  for (genvar flow = 0; flow < FLOWS_PER_PORT; flow ++) begin : g_fields
+    always_ff @(posedge clk_i) begin
+      if (table_write_go && table_flow_q == FlowBits'(flow)) begin
+        fields_q[flow].half    <= table_half;
+        fields_q[flow].channel <= table_setup_q.channel;
+      end else if (f1_valid_q && f1_flow_q == FlowBits'(flow)) begin
+        fields_q[flow] <= f1_fields;
+      end
+    end
+  end
+
+  // F2: placement, ramp clamp, ideal times and the write-back
   logic f2_start_q;
   logic [FlowBits-1:0] f2_flow_q;
   channel_t f2_channel_q;
@@ -313,100 +460,83 @@ module jtg_sched_form
   flow_word_t f2_flow_word_q;
   ideal_t f2_ideal_q;
   gap_t f2_gap_q;
-  logic f2_random_q;
-  logic f2_paced_q;
-  logic [31:0] f2_product_q;
+  gap_sum_t f2_ramp_sum_q;
+  gap_t f2_ramp_limit_q;
+  logic f2_ramp_falling_q;
   logic f2_kill_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f2_valid_q <= 1'b0;
-      f2_place_q <= 1'b0;
     end else begin
-      f2_valid_q <= f1_valid_q && f1_cell && !flush_i;
-      f2_place_q <= f1_valid_q && f1_cell && !flush_i;
+      f2_valid_q <= f1_valid_q && !flush_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    f2_start_q <= f1_mode_q == FormStart;
-    f2_flow_q <= f1_flow_q;
-    f2_channel_q <= f1_setup.channel;
-    f2_word_q.due <= ideal_ceil(f1_ideal);
-    f2_word_q.info.tag <= f1_setup.tag;
-    f2_word_q.info.length <= clamp_length(profile_i.length);
-    f2_word_q.info.seq <= f1_seq;
-    f2_flow_word_q.setup <= f1_setup;
-    f2_flow_word_q.state.ramp_restart <= profile_i.kind != ProfileRamp;
-    f2_flow_word_q.state.next_seq <= f1_next_seq;
+    f2_start_q                          <= f1_mode_q == FormStart;
+    f2_flow_q                           <= f1_flow_q;
+    f2_channel_q                        <= f1_fields.channel;
+    f2_word_q.due                       <= f1_due;
+    f2_word_q.info                      <= f1_info;
+    f2_flow_word_q.setup                <= f1_setup;
+    f2_flow_word_q.state.ramp_restart   <= profile_i.kind != ProfileRamp;
+    f2_flow_word_q.state.next_seq       <= f1_next_seq;
     f2_flow_word_q.state.burst_position <= f1_next_position;
-    f2_flow_word_q.state.ramp_gap <= f1_ramp;
-    f2_flow_word_q.state.xorshift <= f1_xorshift;
-    f2_ideal_q <= f1_ideal;
-    f2_gap_q <= f1_gap;
-    f2_random_q <= profile_i.kind == ProfileRandom;
-    f2_paced_q <= profile_i.kind == ProfilePaced;
-    f2_product_q <= f1_product;
-    f2_kill_q <= f1_kill_q || (table_write_go && table_flow_q == f1_flow_q);
+    f2_flow_word_q.state.ramp_gap       <= '0;
+    f2_flow_word_q.state.xorshift       <= f1_xorshift;
+    f2_ideal_q                          <= f1_ideal;
+    f2_gap_q                            <= f1_gap;
+    f2_ramp_sum_q                       <= f1_ramp_sum;
+    f2_ramp_limit_q                     <= profile_i.gap_b;
+    f2_ramp_falling_q                   <= profile_i.step[GapBits-1];
+    f2_kill_q                           <= table_write_go && table_flow_q == f1_flow_q;
   end
 
-  assign place_o         = f2_place_q;
+  assign place_o         = f2_valid_q;
   assign place_start_o   = f2_start_q;
   assign place_flow_o    = f2_flow_q;
   assign place_channel_o = f2_channel_q;
   assign place_word_o    = f2_word_q;
 
-  logic [GapBits:0] f2_random_sum;
-  gap_t f2_gap;
+  // the top bit of the sum is a carry for a rising ramp and a borrow for a falling one
+  gap_t f2_ramp;
+  logic f2_ramp_limited;
 
-  assign f2_random_sum = {1'b0, f2_gap_q} + {1'b0, f2_product_q, 8'b0};
-  assign f2_gap = !f2_random_q ? f2_gap_q : (f2_random_sum[GapBits] ? '1 : f2_random_sum[GapBits-1:0]);
-
-  // F3: write back, the state only when no table write came in between
-  logic [FlowBits-1:0] wb_flow_q;
-  flow_word_t wb_flow_word_q;
-  ideal_word_t wb_ideal_word_q;
-  logic wb_kill_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wb_valid_q <= 1'b0;
+  always_comb begin
+    if (!f2_ramp_falling_q) begin
+      f2_ramp_limited = f2_ramp_sum_q[GapBits] || f2_ramp_sum_q[GapBits-1:0] > f2_ramp_limit_q;
     end else begin
-      wb_valid_q <= f2_valid_q;
+      f2_ramp_limited = f2_ramp_sum_q[GapBits] || f2_ramp_sum_q[GapBits-1:0] < f2_ramp_limit_q;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    wb_flow_q       <= f2_flow_q;
-    wb_flow_word_q  <= f2_flow_word_q;
-    wb_ideal_word_q <= '{ideal: f2_ideal_q, gap: f2_gap, paced: f2_paced_q};
-    wb_kill_q       <= f2_kill_q || (table_write_go && table_flow_q == f2_flow_q);
+    f2_ramp = f2_ramp_limited ? f2_ramp_limit_q : f2_ramp_sum_q[GapBits-1:0];
   end
 
   // table writes take the write port when no write-back needs it
-  assign table_write_go = table_pending_q && table_write_q && !wb_valid_q && !sweep_i;
+  assign table_write_go = table_pending_q && table_write_q && !f2_valid_q && !sweep_i;
 
   flow_word_t table_word;
 
   always_comb begin
     table_word.setup                = table_setup_q;
-    table_word.state.ramp_restart          = 1'b1;
+    table_word.state.ramp_restart   = 1'b1;
     table_word.state.next_seq       = table_word.setup.initial_seq;
     table_word.state.burst_position = '0;
     table_word.state.ramp_gap       = '0;
-    table_word.state.xorshift       = (table_setup_q.seed == '0) ? 32'd1 : table_setup_q.seed;
+    table_word.state.xorshift       = seed_state(table_setup_q.seed);
   end
 
   always_comb begin
-    flow_write      = 1'b0;
-    flow_write_addr = wb_flow_q;
-    flow_write_data = wb_flow_word_q;
+    flow_write_data = f2_flow_word_q;
+    flow_write_data.state.ramp_gap = f2_ramp;
+    flow_write = 1'b0;
+    flow_write_addr = f2_flow_q;
     if (sweep_i) begin
       flow_write      = 1'b1;
       flow_write_addr = sweep_flow_i;
       flow_write_data = '0;
-    end else if (wb_valid_q) begin
-      flow_write = !(wb_kill_q || (table_write_go && table_flow_q == wb_flow_q));
+    end else if (f2_valid_q) begin
+      flow_write = !f2_kill_q;
     end else if (table_write_go) begin
       flow_write      = 1'b1;
       flow_write_addr = table_flow_q;
@@ -414,41 +544,52 @@ module jtg_sched_form
     end
   end
 
-  assign ideal_write      = wb_valid_q;
-  assign ideal_write_addr = wb_flow_q;
-  assign ideal_write_data = wb_ideal_word_q;
+  assign ideal_write                = f2_valid_q;
+  assign ideal_write_addr           = f2_flow_q;
+  assign ideal_write_data.current   = f2_ideal_q;
+  assign ideal_write_data.successor = f2_ideal_q + IdealBits'(f2_gap_q);
 
-  // linked and stale bits, a flow unlinked by a drop in this cycle counts as unlinked
-  logic unlinking;
+  // linked, stale and enable bits, each with its own write enables
+  logic drop;
+  logic unlink;
   logic table_linked;
   logic enable_now;
 
-  assign unlinking = f1_valid_q && f1_mode_q == FormDrop && !f1_setup.enable;
-  assign table_linked = linked_q[table_flow_q] && !(unlinking && f1_flow_q == table_flow_q);
-  assign enable_now = table_write_go && running_i && table_word.setup.enable && !table_linked;
+  assign drop = choose_i && stale_o;
+  assign unlink = drop && !enabled_o;
+  assign table_linked = linked_q[table_flow_q];
+  assign enable_now = table_write_go && running_i && table_setup_q.enable && !table_linked;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       linked_q <= '0;
       stale_q  <= '0;
-    end else if (flush_i) begin
-      linked_q <= '0;
-      stale_q  <= '0;
+      enable_q <= '0;
     end else begin
-      if (table_write_go && table_linked) begin
-        stale_q[table_flow_q] <= 1'b1;
+      if (flush_i) begin
+        linked_q <= '0;
+        stale_q  <= '0;
+      end else begin
+        if (table_write_go && table_linked) begin
+          stale_q[table_flow_q] <= 1'b1;
+        end
+        if (drop) begin
+          stale_q[choose_flow_i] <= 1'b0;
+        end
+        if (start_go && f0_enabled) begin
+          linked_q[f0_flow] <= 1'b1;
+        end
+        if (enable_now) begin
+          linked_q[table_flow_q] <= 1'b1;
+        end
+        if (unlink) begin
+          linked_q[choose_flow_i] <= 1'b0;
+        end
       end
-      if (choose_i && stale_o) begin
-        stale_q[choose_flow_i] <= 1'b0;
-      end
-      if (unlinking) begin
-        linked_q[f1_flow_q] <= 1'b0;
-      end
-      if (f2_place_q) begin
-        linked_q[f2_flow_q] <= 1'b1;
-      end
-      if (enable_now) begin
-        linked_q[table_flow_q] <= 1'b1;
+      if (sweep_i) begin
+        enable_q[sweep_flow_i] <= 1'b0;
+      end else if (table_write_go) begin
+        enable_q[table_flow_q] <= table_setup_q.enable;
       end
     end
   end
@@ -528,8 +669,8 @@ module jtg_sched_form
       table_setup_q <= table_setup_i;
     end
     if (enable_now) begin
-      enable_flow_q  <= table_flow_q;
-      enable_cycle_q <= run_cycle_i;
+      enable_flow_q <= table_flow_q;
+      enable_due_q  <= run_cycle_i + cycle_t'(PlacementDelay) + cycle_t'(table_setup_q.offset);
     end
   end
 
@@ -553,16 +694,17 @@ module jtg_sched_form
   assign zero_slip_o      = table_write_go;
   assign zero_slip_flow_o = table_flow_q;
 
-  // a linked flow is never placed again, and the start never meets a choice
-  `JTG_ASSERT(NoDoubleLink, f2_place_q && f2_start_q |-> !linked_q[f2_flow_q])
-  `JTG_ASSERT(StartAlone, start_busy_q |-> !choose_i)
+  // a linked flow is never placed again, and the start never meets a commit
+  `JTG_ASSERT(NoDoubleLink, start_go && f0_enabled |-> !linked_q[f0_flow])
+  `JTG_ASSERT(StartAlone, start_busy_o |-> !choose_i)
   `JTG_ASSERT(ChosenFlowLinked, choose_i |-> linked_q[choose_flow_i])
   `JTG_ASSERT(TableNotBusy, table_i |-> !table_pending_q)
   `JTG_ASSERT(EnableSoon, enable_pending_q |-> ##[0:2] !enable_pending_q)
 
-  // the bit is cleared when a cell is formed or the entry is written, and no choice is made
+  // the bit is cleared when a cell is formed or the entry is written, and no commit is made
   // while flushing
   `JTG_ASSERT(NoChoiceInFlush, flush_i |-> !choose_i)
   `JTG_ASSERT(ChosenNotGivenBack, choose_i |-> !given_back_q[choose_flow_i])
+  `JTG_ASSERT(DeltaInRange, f1_valid_q |-> f1_delta <= delta_t'(1 << GapIntBits))
 
 endmodule

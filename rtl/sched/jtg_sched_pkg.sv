@@ -15,6 +15,27 @@ package jtg_sched_pkg;
 
   typedef logic [BlockBits-1:0] block_t;
 
+  // due step from a cell to its flow's next cell, at most 2^16 cycles
+  localparam int unsigned DeltaBits = GapIntBits + 1;
+
+  typedef logic [DeltaBits-1:0] delta_t;
+
+  // gap sums with their carry, and the 8x16 partial products of the random spread
+  localparam int unsigned GapSumBits = GapBits + 1;
+  localparam int unsigned SpreadPartBits = 24;
+
+  typedef logic [GapSumBits-1:0] gap_sum_t;
+  typedef logic [SpreadPartBits-1:0] spread_part_t;
+
+  // formation fields of a flow's linked cell, read in the commit cycle
+  typedef struct packed {
+    delta_t                   delta;
+    logic [15:0]              half;
+    logic [BeatCountBits-1:0] beats;
+    logic                     paced;
+    channel_t                 channel;
+  } form_fields_t;
+
   // cell fields the builder needs besides flow, channel and due
   typedef struct packed {
     tag_t      tag;
@@ -67,15 +88,21 @@ package jtg_sched_pkg;
     flow_state_t state;
   } flow_word_t;
 
-  // ideal time of the linked cell and the gap that follows it
+  // ideal times of the linked cell and of the flow's next cell
   typedef struct packed {
-    ideal_t ideal;
-    gap_t   gap;
-    logic   paced;
+    ideal_t current;
+    ideal_t successor;
   } ideal_word_t;
 
-  function automatic cycle_t ideal_ceil(ideal_t ideal);
-    return ideal[IdealBits-1:FracBits] + cycle_t'(|ideal[FracBits-1:0]);
+  function automatic logic [31:0] seed_state(logic [31:0] seed);
+    return (seed == '0) ? 32'd1 : seed;
+  endfunction
+
+  // due step over a gap from an ideal time with fraction f: ceil(f + gap) - ceil(f)
+  function automatic delta_t gap_delta(logic [FracBits-1:0] fraction, gap_sum_t gap);
+    gap_sum_t sum;
+    sum = gap_sum_t'(fraction) + gap + {{(GapSumBits - FracBits) {|fraction}}, {FracBits{1'b1}}};
+    return delta_t'(sum >> FracBits);
   endfunction
 
   function automatic cell_len_t clamp_length(cell_len_t length);

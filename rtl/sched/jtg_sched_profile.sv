@@ -12,6 +12,7 @@ module jtg_sched_profile
     // formation read, data in the next cycle from the table active then
     input  logic                       form_read_i,
     input  logic     [ProfileBits-1:0] form_index_i,
+    output logic     [ GapIntBits-1:0] form_spread_o,
     output profile_t                   form_profile_o,
     // table operation, index 0 to 63 shadow and 64 to 127 active
     input  logic                       table_i,
@@ -122,6 +123,19 @@ module jtg_sched_profile
         .write_data_i(bank_write_data[bank])
     );
   end
+
+  // integer part of B in flops, read in the formation cycle itself
+  logic [GapIntBits-1:0] spread_q[2][NumProfiles];
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_spread
+    always_ff @(posedge clk_i) begin
+      if (bank_write[bank]) begin
+        spread_q[bank][bank_write_addr[bank]] <= bank_write_data[bank].gap_b[GapBits-1:FracBits];
+      end
+    end
+  end
+
+  assign form_spread_o = spread_q[loc_next[form_index_i]][form_index_i];
 
   // formation data from the table active in the cycle after the read
   logic [ProfileBits-1:0] form_index_q;

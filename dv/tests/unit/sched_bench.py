@@ -109,8 +109,9 @@ class Model:
         self.slips = collections.defaultdict(lambda: [0, 0, 0, 0])
         self.choices = []
         self.writes = collections.defaultdict(list)
+        self.requests = []
         self.enables = []
-        self.formed_at = {}
+        self.written_back = {}
 
     def reset_queues(self):
         self.wheel = [[] for _ in range(CHANNELS)]
@@ -136,21 +137,37 @@ class Model:
             new.linked = True
             self.enables.append((new.index, c))
 
+    def perform(self, c):
+        """Table writes performed in cycle c, seen by the choice of that cycle."""
+        for new in self.writes.pop(c, []):
+            self.write_flow(new, c)
+
     def end(self, c, expected):
-        """Table writes and enabling after the choice of cycle c."""
+        """Enabling after the choice of cycle c."""
         # a choice or a drop takes the formation slot, even a drop that forms nothing
-        formed = expected is not None
+        taken = expected is not None
+        formed = taken and (not expected[1] or self.flows[expected[0].flow].enable)
         waiting = []
         for index, c_write in self.enables:
-            if c_write < c and expected is None and not formed:
+            if c_write < c and not taken:
                 self.to_form.append((index, "enable", (c_write + 2 + self.flows[index].offset) << FRAC_BITS))
+                taken = True
                 formed = self.flows[index].enable
             else:
                 waiting.append((index, c_write))
         self.enables = waiting
-        for new in self.writes.pop(c, []):
-            self.write_flow(new, c)
-        self.formed_at[c] = formed
+        self.written_back[c + 2] = formed
+        # a flow write waits while a formation writes its state back
+        unresolved = []
+        for requested, flow in self.requests:
+            performed = requested + 1
+            while performed <= c + 2 and self.written_back.get(performed):
+                performed += 1
+            if performed <= c + 2:
+                self.writes[performed].append(flow)
+            else:
+                unresolved.append((requested, flow))
+        self.requests = unresolved
 
     def apply(self):
         self.active, self.shadow = list(self.shadow), list(self.shadow)
@@ -165,7 +182,9 @@ class Model:
             new_ideal = flow.ideal
         else:
             new_ideal = ideal
-        x = xorshift((flow.seed or 1) if restart else flow.x)
+        x = (flow.seed or 1) if restart else flow.x
+        if profile.kind == RANDOM:
+            x = xorshift(x)
         position = 0 if restart else flow.position
         burst = profile.n or 1
         ramp = profile.a if restart or flow.ramp_restart else ramp_next(flow.ramp, profile.step, profile.b)
@@ -315,7 +334,7 @@ class Model:
                 times.append(cell.due - CHOICE_LEAD)
             if self.late[channel] and self.credit[channel] > 0:
                 return c + 1
-        if self.to_form or self.to_place or self.accepts or self.writes or self.enables:
+        if self.to_form or self.to_place or self.accepts or self.writes or self.requests or self.enables:
             return c + 1
         if self.staged is not None:
             times.append(self.staged[1])
@@ -461,6 +480,7 @@ class Bench:
         self.drive(c)
         dut.quiesce_i.value = int(quiesced)
         await ReadOnly()
+        model.perform(c)
         expected = model.choose(c, quiesced)
         model.end(c, expected)
         self.compare(c, expected)
@@ -522,9 +542,7 @@ class Bench:
             dut.table_write_i.value = 1
             dut.table_index_i.value = flow.index
             dut.table_data_i.value = data
-            # the write-back of a cell chosen two cycles ago holds the write port
-            performed = c + 2 if self.model.formed_at.get(c - 2) else c + 1
-            self.model.writes[performed].append(flow)
+            self.model.requests.append((c, flow))
 
         return action
 

@@ -33,6 +33,7 @@ SOURCES = [
     "rtl/sched/jtg_sched_choice.sv",
     "rtl/sched/jtg_sched_profile.sv",
     "rtl/sched/jtg_sched_slip.sv",
+    "rtl/sched/jtg_sched_gap.sv",
     "rtl/sched/jtg_sched_form.sv",
     "rtl/sched/jtg_sched.sv",
     "dv/tests/unit/jtg_sched_harness.sv",
