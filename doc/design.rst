@@ -16,7 +16,8 @@ formation reads its flop arrays with the committed flow in the commit cycle,
 forms the successor's due ``D_{j+1}`` there and registers it, and makes the two
 partial products of the random gap. Stages F1 and F2 are as in the Formation
 table, except that ``I_{j+2} = I + G`` is added in F2 from the registered gap,
-ahead of the ideal RAM write, so that F1 holds only the gap and delta adds. The
+ahead of the ideal RAM write, so that F1 holds only the gap and delta adds, and
+an enabled flow's ``I_0`` is added in its formation slot rather than in ``w``. The
 enable bit sits beside the stale and linked bits, and both the stale and the
 enable bit of the commit are forwarded from a flow write in that cycle. The
 formation gives the successor's delta, paced flag and paced due as outputs for

@@ -26,13 +26,15 @@ Timing and area
        and -235 ps by the estimate (``make synth``). The formation is now split
        as the design manual describes, but the registered queue heads, the
        split choice and the single cell store are not built yet. With the split
-       formation one port's scheduler misses the clock by 1,757.8 ps with
-       305,782 cells (``make synth-unit UNIT=jtg_sched``), on a path of 84
+       formation one port's scheduler misses the clock by 1,534.3 ps with
+       307,058 cells (``make synth-unit UNIT=jtg_sched``), on a path of 76
        levels from the placement register through the holding set and today's
        choice to the committed flow's profile number, the copy of ``B`` and the
-       random gap's partial products. The worst paths inside the formation
-       itself were the write-back of F2 forwarded into F1 (-1,114.6 ps) and the
-       72-bit add of ``I + G`` in F2 (-439.3 ps).
+       random gap's partial products. Because that path relaxes the whole
+       clock, the paths inside the formation are not optimized to it. The
+       worst of them are ``I + G`` in F2 into the ideal RAM's write data
+       (-563.1 ps) and the profile RAM's read data through the ramp add of F1
+       (-450.7 ps) and through the delta adds into the flop arrays (-368.5 ps).
    * - Builder and credit manager paths fail in the whole design
      - The scheduler's descriptor valid and consume outputs come from its
        choice without a register, so the builder's staged-slot load and

@@ -118,9 +118,11 @@ module jtg_sched_form
   logic table_write_q;
   logic [FlowBits-1:0] table_flow_q;
   flow_setup_t table_setup_q;
+  flow_word_t table_word;
   logic enable_pending_q;
   logic [FlowBits-1:0] enable_flow_q;
-  cycle_t enable_due_q;
+  cycle_t enable_cycle_q;
+  logic [17:0] enable_offset_q;
   logic f2_valid_q;
   logic table_write_go;
   logic table_read_go;
@@ -240,7 +242,7 @@ module jtg_sched_form
   end
 
   always_comb begin
-    if (flow_write && flow_write_addr == read_flow_q) start_word = flow_write_data;
+    if (table_write_go && table_flow_q == read_flow_q) start_word = table_word;
     else if (flow_collided_q) start_word = flow_collided_data_q;
     else start_word = flow_read_data;
   end
@@ -333,7 +335,7 @@ module jtg_sched_form
     f1_flow_q       <= f0_flow;
     f1_due_q        <= f0_due;
     f1_paced_q      <= f0_paced && f0_mode == FormNext;
-    f1_enable_due_q <= enable_due_q;
+    f1_enable_due_q <= enable_cycle_q + cycle_t'(PlacementDelay) + cycle_t'(enable_offset_q);
     f1_channel_q    <= f0_channel;
     f1_part_low_q   <= f0_part_low;
     f1_part_high_q  <= f0_part_high;
@@ -343,16 +345,13 @@ module jtg_sched_form
   flow_word_t  f1_flow_word;
   ideal_word_t f1_ideal_word;
 
-  // a table write in F1 is not taken, the formation is then killed
+  // Only a write of the read cycle is forwarded. The write-back of F2 is never to the flow in
+  // F1, and a table write in F1 kills the formation instead.
   always_comb begin
     if (f1_mode_q == FormStart) f1_flow_word = f1_start_word_q;
-    else if (flow_write && !table_write_go && flow_write_addr == f1_flow_q)
-      f1_flow_word = flow_write_data;
     else if (flow_collided_q) f1_flow_word = flow_collided_data_q;
     else f1_flow_word = flow_read_data;
-    if (ideal_write && ideal_write_addr == f1_flow_q) f1_ideal_word = ideal_write_data;
-    else if (ideal_collided_q) f1_ideal_word = ideal_collided_data_q;
-    else f1_ideal_word = ideal_read_data;
+    f1_ideal_word = ideal_collided_q ? ideal_collided_data_q : ideal_read_data;
   end
 
   // ideal time and due of the cell formed now
@@ -459,6 +458,7 @@ module jtg_sched_form
   cell_word_t f2_word_q;
   flow_word_t f2_flow_word_q;
   ideal_t f2_ideal_q;
+  logic [IdealBits-GapBits-1:0] f2_ideal_upper_q;
   gap_t f2_gap_q;
   gap_sum_t f2_ramp_sum_q;
   gap_t f2_ramp_limit_q;
@@ -486,6 +486,7 @@ module jtg_sched_form
     f2_flow_word_q.state.ramp_gap       <= '0;
     f2_flow_word_q.state.xorshift       <= f1_xorshift;
     f2_ideal_q                          <= f1_ideal;
+    f2_ideal_upper_q                    <= f1_ideal[IdealBits-1:GapBits] + 1'b1;
     f2_gap_q                            <= f1_gap;
     f2_ramp_sum_q                       <= f1_ramp_sum;
     f2_ramp_limit_q                     <= profile_i.gap_b;
@@ -515,8 +516,6 @@ module jtg_sched_form
   // table writes take the write port when no write-back needs it
   assign table_write_go = table_pending_q && table_write_q && !f2_valid_q && !sweep_i;
 
-  flow_word_t table_word;
-
   always_comb begin
     table_word.setup                = table_setup_q;
     table_word.state.ramp_restart   = 1'b1;
@@ -544,10 +543,17 @@ module jtg_sched_form
     end
   end
 
-  assign ideal_write                = f2_valid_q;
-  assign ideal_write_addr           = f2_flow_q;
-  assign ideal_write_data.current   = f2_ideal_q;
-  assign ideal_write_data.successor = f2_ideal_q + IdealBits'(f2_gap_q);
+  assign ideal_write              = f2_valid_q;
+  assign ideal_write_addr         = f2_flow_q;
+  assign ideal_write_data.current = f2_ideal_q;
+  // the upper part of I + G was incremented in F1, the gap's add selects it by its carry
+  logic [GapBits:0] f2_successor_low;
+
+  assign f2_successor_low = {1'b0, f2_ideal_q[GapBits-1:0]} + {1'b0, f2_gap_q};
+  assign ideal_write_data.successor = {
+    f2_successor_low[GapBits] ? f2_ideal_upper_q : f2_ideal_q[IdealBits-1:GapBits],
+    f2_successor_low[GapBits-1:0]
+  };
 
   // linked, stale and enable bits, each with its own write enables
   logic drop;
@@ -669,8 +675,9 @@ module jtg_sched_form
       table_setup_q <= table_setup_i;
     end
     if (enable_now) begin
-      enable_flow_q <= table_flow_q;
-      enable_due_q  <= run_cycle_i + cycle_t'(PlacementDelay) + cycle_t'(table_setup_q.offset);
+      enable_flow_q   <= table_flow_q;
+      enable_cycle_q  <= run_cycle_i;
+      enable_offset_q <= table_setup_q.offset;
     end
   end
 
@@ -705,6 +712,7 @@ module jtg_sched_form
   // while flushing
   `JTG_ASSERT(NoChoiceInFlush, flush_i |-> !choose_i)
   `JTG_ASSERT(ChosenNotGivenBack, choose_i |-> !given_back_q[choose_flow_i])
+  `JTG_ASSERT(NoWriteBackInF1, f1_valid_q && f2_valid_q |-> f1_flow_q != f2_flow_q)
   `JTG_ASSERT(DeltaInRange, f1_valid_q |-> f1_delta <= delta_t'(1 << GapIntBits))
 
 endmodule
