@@ -23,10 +23,18 @@ Timing and area
        profile RAM's read address. It missed by 1,933 ps (-484 ps by the
        synthesis estimate of the layout) with 188,245 cells before the holding
        set grew from four entries to six. The whole design gives -2,074.4 ps
-       and -235 ps by the estimate (``make synth``). The pipelined scheduler of
-       the design manual (registered queue heads, a choice split over two
-       cycles, one cell store per port, a split formation) was reviewed but is
-       not built yet.
+       and -235 ps by the estimate (``make synth``). The formation is now split
+       as the design manual describes, but the registered queue heads, the
+       split choice and the single cell store are not built yet. With the split
+       formation one port's scheduler misses the clock by 1,534.3 ps with
+       307,058 cells (``make synth-unit UNIT=jtg_sched``), on a path of 76
+       levels from the placement register through the holding set and today's
+       choice to the committed flow's profile number, the copy of ``B`` and the
+       random gap's partial products. Because that path relaxes the whole
+       clock, the paths inside the formation are not optimized to it. The
+       worst of them are ``I + G`` in F2 into the ideal RAM's write data
+       (-563.1 ps) and the profile RAM's read data through the ramp add of F1
+       (-450.7 ps) and through the delta adds into the flop arrays (-368.5 ps).
    * - Builder and credit manager paths fail in the whole design
      - The scheduler's descriptor valid and consume outputs come from its
        choice without a register, so the builder's staged-slot load and
@@ -99,14 +107,11 @@ Function
        next head is read, so a starving run that begins right after a choice
        starts one cycle late. ``test_top_starvation`` fails on its two episodes
        of this kind, with ``irq_o`` one cycle later than the specification gives.
-   * - A ramp that takes over a flow at a profile apply starts from the wrong gap
-     - A flow that ran on/off bursts and is switched to a ramp by an apply forms
-       its first ramp cell as if its ramp gap were already ``max(G + STEP, B)``.
-       The specification keeps the ramp gap in the flow's profile state from run
-       start (the ``A`` of its first profile), and the model uses that value.
-       ``test_top_full_ports`` (``WholePortsAndMidRunApply``) fails from that cell
-       on. The specification says nothing further on a change of kind at an
-       apply, so it may be read the other way.
+   * - A flow enabled by a write during the run start sequence can be linked twice
+     - A flow write that enables a flow is taken as an enable of an unlinked
+       flow while the start sequencer has not yet reached that flow, and the
+       sequencer then forms the flow's start cell as well. ``NoDoubleLink``
+       fires in that case. No test writes a flow during the start sequence.
    * - ``test_saturated_sub_bank`` fails: statistics table reads and the
        snapshot sweep use free sub-bank slots only
      - A run of 800 updates to one sub-bank, the longest the bank budget
