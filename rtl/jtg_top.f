@@ -30,6 +30,7 @@ rtl/check/jtg_checker_lost.sv
 rtl/check/jtg_checker_queue.sv
 rtl/check/jtg_checker.sv
 rtl/check/jtg_slowpath.sv
+rtl/stats/jtg_stats_intake.sv
 rtl/stats/jtg_stats_flow.sv
 rtl/stats/jtg_stats_hist.sv
 rtl/stats/jtg_stats_ports.sv

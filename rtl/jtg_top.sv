@@ -384,6 +384,13 @@ module jtg_top
     assign bank_event[p].overrun = checker_bank_event.overrun + slow_bank_event[p].overrun;
     assign bank_event[p].late_merge = checker_bank_event.late_merge || slow_bank_event[p].late_merge;
 
+    // The checker bank has no input for the hold yet. Within the misdelivery
+    // limit the queue never reaches the hold level.
+    logic stats_hold;
+    logic unused_stats_hold;
+
+    assign unused_stats_hold = stats_hold;
+
     jtg_stats #(
         .PORT          (p),
         .NUM_PORTS     (NUM_PORTS),
@@ -395,6 +402,7 @@ module jtg_top
         .events_i           (events),
         .update_valid_i     (update_valid),
         .update_i           (update),
+        .update_hold_o      (stats_hold),
         .bank_event_i       (bank_event[p]),
         .tx_event_i         (tx_event),
         .rx_event_i         (rx_event[p]),

@@ -16,6 +16,7 @@ module jtg_stats
     // from the checker bank
     input  logic                             update_valid_i,
     input  stat_update_t                     update_i,
+    output logic                             update_hold_o,
     input  bank_event_t                      bank_event_i,
     // port events
     input  tx_event_t                        tx_event_i,
@@ -316,6 +317,7 @@ module jtg_stats
       .update_flow_i     (update_i.flow[FlowBits-1:0]),
       .update_delta_i    (update_delta),
       .update_post_i     (update_post),
+      .update_hold_o     (update_hold_o),
       .clear_i           (clear_accept),
       .clear_busy_o      (clear_busy_o),
       .init_busy_o       (init_busy),

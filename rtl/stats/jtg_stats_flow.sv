@@ -16,6 +16,7 @@ module jtg_stats_flow
     input  logic        [FlowBits-1:0] update_flow_i,
     input  flow_delta_t                update_delta_i,
     input  logic                       update_post_i,
+    output logic                       update_hold_o,
     // clear and initialization
     input  logic                       clear_i,
     output logic                       clear_busy_o,
@@ -48,6 +49,7 @@ module jtg_stats_flow
 
   // ops between a read and the write it must see
   localparam int unsigned ForwardDepth = 4;
+  localparam int unsigned SweepWriteStage = 4;
   localparam flow_t LastFlow = flow_t'(FLOWS_PER_PORT - 1);
   localparam row_t LastRow = row_t'(Rows - 1);
 
@@ -70,17 +72,28 @@ module jtg_stats_flow
   sweep_state_e sweep_state_q;
   row_t [SubBanks-1:0] sweep_row_q;
   logic [SubBanks-1:0] sweep_done_q;
-  logic [SubBanks-1:0] sweep_write_q;
-  row_t [SubBanks-1:0] sweep_write_row_q;
   logic [SubBanks-1:0] sweep_active;
   logic [SubBanks-1:0] sweep_touched;
   logic [SubBanks-1:0] sweep_read;
   logic [SubBanks-1:0] sweep_advance;
+  logic [SubBanks-1:0] sweep_writing;
   flow_t [SubBanks-1:0] sweep_flow;
+  logic [SubBanks-1:0] sweep_first;
+  logic sweep_wait;
   logic sweep_held;
   logic copy_in_flight;
 
+  logic slot_claimed;
+  logic table_first;
+  logic table_wait;
+  logic intake_valid;
+  flow_t intake_flow;
+  flow_delta_t intake_delta;
+  logic intake_post;
+  logic intake_holds_pre;
+
   op_t op0;
+  logic op0_update;
   logic op0_suppress;
 
   op_t s1_op_q;
@@ -113,12 +126,41 @@ module jtg_stats_flow
 
   logic table_live_grant;
   logic table_snap_grant;
+  logic table_meets_write;
   logic table_read_q;
   logic table_read_snap_q;
+  logic table_read_forward_q;
   sub_bank_t table_read_bank_q;
 
+  // reserved slots and displaced updates
+  assign table_wait = table_valid_i && !table_snap_i;
+  assign sweep_wait = (sweep_state_q == SweepRun) && !(&sweep_done_q);
+
+  jtg_stats_intake #(
+      .FLOWS_PER_PORT(FLOWS_PER_PORT)
+  ) u_intake (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .update_valid_i(update_valid_i),
+      .update_flow_i (update_flow_i),
+      .update_delta_i(update_delta_i),
+      .update_post_i (update_post_i),
+      .update_hold_o (update_hold_o),
+      .epoch_i       (epoch_q),
+      .table_wait_i  (table_wait),
+      .sweep_wait_i  (sweep_wait),
+      .wipe_wait_i   (wipe_active_q),
+      .slot_claimed_o(slot_claimed),
+      .table_first_o (table_first),
+      .op_valid_o    (intake_valid),
+      .op_flow_o     (intake_flow),
+      .op_delta_o    (intake_delta),
+      .op_post_o     (intake_post),
+      .holds_pre_o   (intake_holds_pre)
+  );
+
   // wipe sequencer, the initialization after reset and then each clear
-  assign wipe_issue = wipe_active_q && !update_valid_i;
+  assign wipe_issue = wipe_active_q && !intake_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -137,14 +179,29 @@ module jtg_stats_flow
     end
   end
 
-  // stage 0, issue and snapshot epoch
+  // Stage 0, issue and snapshot epoch. A flow's epoch bit is set from stage 1
+  // to keep the boundary compare of an arriving update off the 512 enables, so
+  // stage 0 and the sweep also take the mark that stage 1 sets in this cycle.
+  // Right after the bank's bit flips, the mark in stage 1 is from before the
+  // flip and is dropped, since its flow's bit already holds the old epoch.
+  logic epoch_flip_q;
+  logic s1_marks;
+  logic marked_ahead;
+
+  assign s1_marks = s1_op_q.valid && s1_op_q.post && !epoch_flip_q;
+
   always_comb begin
-    op0.valid = update_valid_i || wipe_active_q;
-    op0.kind = update_valid_i ? OpUpdate : (wipe_init_q ? OpInit : OpClear);
-    {op0.row, op0.bank} = update_valid_i ? update_flow_i : wipe_flow_q;
-    op0.post = update_valid_i && update_post_i;
-    op0.copy = op0.valid && op0.post && (flow_epoch_q[{op0.row, op0.bank}] != epoch_q);
+    op0.valid = intake_valid || wipe_active_q;
+    op0.kind = intake_valid ? OpUpdate : (wipe_init_q ? OpInit : OpClear);
+    {op0.row, op0.bank} = intake_valid ? intake_flow : wipe_flow_q;
+    op0.post = intake_valid && intake_post;
+    marked_ahead = s1_marks && ({s1_op_q.row, s1_op_q.bank} == {op0.row, op0.bank});
+    op0.copy = op0.valid && op0.post && (flow_epoch_q[{op0.row, op0.bank}] != epoch_q) &&
+        !marked_ahead;
   end
+
+  // a wipe step writes the initial counters and reads no row
+  assign op0_update   = intake_valid;
 
   // the op four ahead writes this row now, so its result is forwarded instead.
   // The compares use a copy of its flow because the original drives every
@@ -154,13 +211,15 @@ module jtg_stats_flow
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       epoch_q      <= 1'b0;
+      epoch_flip_q <= 1'b0;
       flow_epoch_q <= '0;
     end else begin
+      epoch_flip_q <= snap_start_i;
       if (snap_start_i) begin
         epoch_q <= !epoch_q;
       end
-      if (op0.valid && op0.post) begin
-        flow_epoch_q[{op0.row, op0.bank}] <= epoch_q;
+      if (s1_marks) begin
+        flow_epoch_q[{s1_op_q.row, s1_op_q.bank}] <= epoch_q;
       end
       for (int bank = 0; bank < SubBanks; bank++) begin
         if (sweep_read[bank]) begin
@@ -300,7 +359,7 @@ module jtg_stats_flow
 
   // pipeline data
   always_ff @(posedge clk_i) begin
-    s1_delta_q        <= update_delta_i;
+    s1_delta_q        <= intake_delta;
     s2_delta_q        <= s1_delta_q;
     s2_old_low_q      <= old_low_pre;
     s2_old_high_q     <= old_high_pre;
@@ -322,9 +381,9 @@ module jtg_stats_flow
   assign stage_holds[2] = holds_sweep(s2_op_q.valid, s2_op_q.kind, s2_op_q.post);
   assign stage_holds[3] = holds_sweep(s3_op_q.valid, s3_op_q.kind, s3_op_q.post);
   assign stage_holds[4] = holds_sweep(s4_op_q.valid, s4_op_q.kind, s4_op_q.post);
-  assign sweep_held = wipe_init_q || (|stage_holds);
+  assign sweep_held = wipe_init_q || (|stage_holds) || intake_holds_pre;
   assign copy_in_flight = s1_op_q.copy || s2_op_q.copy || s3_op_q.copy || s4_op_q.copy ||
-      (|sweep_write_q);
+      (|sweep_writing);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -353,11 +412,9 @@ module jtg_stats_flow
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sweep_row_q   <= '0;
-      sweep_done_q  <= '0;
-      sweep_write_q <= '0;
+      sweep_row_q  <= '0;
+      sweep_done_q <= '0;
     end else begin
-      sweep_write_q <= sweep_read;
       for (int bank = 0; bank < SubBanks; bank++) begin
         if (snap_start_i) begin
           sweep_row_q[bank]  <= '0;
@@ -373,72 +430,81 @@ module jtg_stats_flow
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    sweep_write_row_q <= sweep_row_q;
-  end
-
-  // table reads take a cycle whose read port is free
+  // A live table read takes a cycle whose read port is free. In a claimed
+  // slot the sweep goes first, except in the table's own slot of every fourth
+  // frame. A read of the row that stage 4 writes is still granted, and returns
+  // the stage 4 result in place of the RAM data.
   sub_bank_t table_bank;
   row_t table_row;
 
   assign {table_row, table_bank} = table_flow_i;
+  assign sweep_first = (slot_claimed && !table_first) ? sweep_active : '0;
   assign table_live_grant = table_valid_i && !table_snap_i &&
-      !(op0.valid && (op0.bank == table_bank)) &&
-      !(s4_valid_copy_q && (s4_flow_copy_q == table_flow_i));
+      !(op0_update && (op0.bank == table_bank)) && !sweep_first[table_bank];
+  assign table_meets_write = s4_valid_copy_q && (s4_flow_copy_q == table_flow_i);
   assign table_snap_grant = table_valid_i && table_snap_i &&
       !(snap_write[table_bank] && (snap_write_row[table_bank] == table_row));
   assign table_grant_o = table_live_grant || table_snap_grant;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      table_read_q      <= 1'b0;
-      table_read_snap_q <= 1'b0;
-      table_read_bank_q <= '0;
+      table_read_q         <= 1'b0;
+      table_read_snap_q    <= 1'b0;
+      table_read_forward_q <= 1'b0;
+      table_read_bank_q    <= '0;
     end else begin
-      table_read_q      <= table_grant_o;
-      table_read_snap_q <= table_snap_i;
-      table_read_bank_q <= table_bank;
+      table_read_q         <= table_grant_o;
+      table_read_snap_q    <= table_snap_i;
+      table_read_forward_q <= table_live_grant && table_meets_write;
+      table_read_bank_q    <= table_bank;
     end
   end
 
   assign table_data_valid_o = table_read_q;
-  assign table_data_o = table_read_snap_q ? snap_read_data[table_read_bank_q] :
-      live_read_data[table_read_bank_q];
+  always_comb begin
+    if (table_read_snap_q) begin
+      table_data_o = snap_read_data[table_read_bank_q];
+    end else if (table_read_forward_q) begin
+      table_data_o = s5_result_q;
+    end else begin
+      table_data_o = live_read_data[table_read_bank_q];
+    end
+  end
 
   // sub-banks
-  logic s3_snap_write;
   logic s4_snap_write;
 
-  assign s3_snap_write = writes_snapshot(s3_op_q.valid, s3_op_q.kind, s3_op_q.copy);
   assign s4_snap_write = writes_snapshot(s4_op_q.valid, s4_op_q.kind, s4_op_q.copy);
 
   for (genvar bank = 0; bank < SubBanks; bank++) begin : g_sub_bank
     logic op_here;
     logic table_here;
     logic collision;
-    logic copy_write_next;
     logic copy_write_now;
     logic live_read;
     row_t live_read_row;
     logic live_write;
+    logic [SweepWriteStage:1] sweep_stage_q;
+    row_t [SweepWriteStage:1] sweep_stage_row_q;
+    flow_stats_t [SweepWriteStage-1:1] sweep_data_q;
     flow_stats_t snap_write_data;
 
     assign sweep_flow[bank] = {sweep_row_q[bank], SubBankBits'(bank)};
-    assign sweep_touched[bank] = (flow_epoch_q[sweep_flow[bank]] == epoch_q);
+    assign sweep_touched[bank] = (flow_epoch_q[sweep_flow[bank]] == epoch_q) ||
+        (s1_marks && ({s1_op_q.row, s1_op_q.bank} == sweep_flow[bank]));
     assign sweep_active[bank] = (sweep_state_q == SweepRun) && !sweep_done_q[bank];
 
-    // port users, the op first, then a table read, then the sweep
-    assign op_here = op0.valid && (op0.bank == SubBankBits'(bank));
+    // port users, an update first, then a table read, then the sweep
+    assign op_here = op0_update && (op0.bank == SubBankBits'(bank));
     assign table_here = table_live_grant && (table_bank == SubBankBits'(bank));
     assign collision = s4_valid_copy_q && (s4_flow_copy_q == sweep_flow[bank]);
 
-    // the sweep writes the cycle after its read, so it avoids a copy due then
-    assign copy_write_next = s3_snap_write && (s3_op_q.bank == SubBankBits'(bank));
     assign sweep_read[bank] = sweep_active[bank] && !sweep_touched[bank] && !op_here &&
-        !table_here && !collision && !copy_write_next;
+        !table_here && !collision;
     assign sweep_advance[bank] = sweep_active[bank] && (sweep_touched[bank] || sweep_read[bank]);
 
-    assign live_read = (op_here && !op0_suppress) || table_here || sweep_read[bank];
+    assign live_read = (op_here && !op0_suppress) || (table_here && !table_meets_write) ||
+        sweep_read[bank];
     always_comb begin
       if (op_here) begin
         live_read_row = op0.row;
@@ -464,13 +530,30 @@ module jtg_stats_flow
         .write_data_i(s4_result_q)
     );
 
+    // The sweep writes its row in stage 4 of its read cycle. The op of that
+    // cycle is in another sub-bank, so no first-touch copy is due here then.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sweep_stage_q <= '0;
+      end else begin
+        sweep_stage_q <= {sweep_stage_q[SweepWriteStage-1:1], sweep_read[bank]};
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      sweep_stage_row_q <= {sweep_stage_row_q[SweepWriteStage-1:1], sweep_row_q[bank]};
+      sweep_data_q <= {sweep_data_q[SweepWriteStage-2:1], live_read_data[bank]};
+    end
+
+    assign sweep_writing[bank] = |sweep_stage_q;
+
     // snapshot copy, from a first touch or from the sweep
     assign copy_write_now = s4_snap_write && (s4_op_q.bank == SubBankBits'(bank));
-    assign snap_write[bank] = copy_write_now || sweep_write_q[bank];
-    assign snap_write_row[bank] = copy_write_now ? s4_op_q.row : sweep_write_row_q[bank];
+    assign snap_write[bank] = copy_write_now || sweep_stage_q[SweepWriteStage];
+    assign snap_write_row[bank] = copy_write_now ? s4_op_q.row : sweep_stage_row_q[SweepWriteStage];
     always_comb begin
       if (!copy_write_now) begin
-        snap_write_data = live_read_data[bank];
+        snap_write_data = sweep_data_q[SweepWriteStage-1];
       end else if (s4_op_q.kind == OpInit) begin
         snap_write_data = FlowStatsInit;
       end else begin
@@ -494,7 +577,7 @@ module jtg_stats_flow
 
     // one user per port and cycle
     `JTG_ASSERT(OneLiveReader, $onehot0({op_here, table_here, sweep_read[bank]}))
-    `JTG_ASSERT(OneSnapWriter, !(copy_write_now && sweep_write_q[bank]))
+    `JTG_ASSERT(OneSnapWriter, !(copy_write_now && sweep_stage_q[SweepWriteStage]))
   end
 
   // status

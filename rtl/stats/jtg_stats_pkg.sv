@@ -18,6 +18,18 @@ package jtg_stats_pkg;
   localparam int unsigned SettleCycles = 512;
   localparam int unsigned BusyCountBits = $clog2(SnapshotSweepLimit) + 1;
 
+  // reserved slots, the first cycle of each 16-cycle frame, with the table
+  // read ahead of the sweep in every fourth frame
+  localparam int unsigned FrameSlotBits = 4;
+  localparam int unsigned FrameBits = FrameSlotBits + 2;
+
+  // Displaced-update queue, 64 RAM rows and two head registers. Up to seven
+  // updates still arrive after the hold to the checker bank is raised.
+  localparam int unsigned DisplacedDepth = 64;
+  localparam int unsigned DisplacedEntries = DisplacedDepth + 2;
+  localparam int unsigned DisplacedHold = 58;
+  localparam int unsigned DisplacedLate = 7;
+
   typedef logic [EventCountBits-1:0] event_count_t;
   typedef logic [HistCountBits-1:0] hist_count_t;
   typedef logic [HistBinBits-1:0] hist_bin_t;

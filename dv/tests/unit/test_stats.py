@@ -12,6 +12,8 @@ SOURCES = [
     "rtl/jtg_pkg.sv",
     "rtl/stats/jtg_stats_pkg.sv",
     "rtl/jtg_ram_1r1w.sv",
+    "rtl/check/jtg_checker_queue.sv",
+    "rtl/stats/jtg_stats_intake.sv",
     "rtl/stats/jtg_stats_flow.sv",
     "rtl/stats/jtg_stats_hist.sv",
     "rtl/stats/jtg_stats_ports.sv",
