@@ -34,6 +34,9 @@ TABLE_LIMIT = 256
 # 15 W / 16 + 50 in any W cycles, and the idle cycles that must follow it.
 RUN_ON = 800
 RUN_OFF = 54
+# a wipe step in every 16-cycle frame, and the last step's way through the pipeline
+CLEAR_FRAME = 16
+CLEAR_TAIL = 6
 
 MASK32 = (1 << 32) - 1
 MASK40 = (1 << 40) - 1
@@ -161,6 +164,7 @@ class Bench:
         self.last_rx_arrival = 0
         self.recent_flows = [0]
         self.history = {}
+        self.updates = {}
         self.request = None
         self.response = None
         self.snapshot_request = False
@@ -287,6 +291,7 @@ class Bench:
             if inside(update["arrival"]):
                 self.snap.update(update, hist_bin)
             self.history.setdefault(update["local"], []).append(self.live.flows[update["local"]])
+            self.updates.setdefault(update["local"], []).append((cycle, update))
             dut.update_valid_i.value = 1
             dut.update_i.value = pack(UPDATE_FIELDS, dict(update, flow=self.port * self.flows + update["local"]))
         else:
@@ -632,3 +637,44 @@ async def test_saturated_sub_bank(dut):
     bench.compare(bench.snap, await bench.read_tables(True), "snapshot")
     await bench.drain()
     bench.compare(bench.live, await bench.read_tables(False), "live")
+
+
+@cocotb.test()
+async def test_clear_under_load(dut):
+    """A clear inside runs of updates as long as the budget allows takes a wipe step every frame, each flow once."""
+    bench = await start(dut, hist_base=0, hist_shift=8)
+    first = bench.cycle + 20
+    bench.traffic = dict(events=0.3, flows="spread", runs=(first, RUN_ON, RUN_OFF))
+    await bench.run(120)
+    bench.updates = {}
+    await bench.run(150)
+    clear_cycle = bench.cycle
+    bench.clear_request = True
+    await bench.step()
+    assert bench.clear_busy
+    while bench.clear_busy:
+        await bench.step()
+    took = bench.cycle - clear_cycle
+    limit = CLEAR_FRAME * bench.flows + CLEAR_TAIL
+    dut._log.info("clear took %d cycles under load, limit %d", took, limit)
+    assert took <= limit, took
+    clear_end = bench.cycle
+    await bench.run(RUN_ON + RUN_OFF)
+    await bench.drain()
+
+    # Each flow holds the updates from its wipe on. The queue and the pipeline
+    # hold an update for at most 80 cycles, so every earlier one was wiped.
+    wiped = 0
+    for local in range(bench.flows):
+        updates = bench.updates.get(local, [])
+        got = await bench.read_flow(TABLE_LIVE, local)
+        first_kept = len(updates) - got[0]
+        earliest = sum(1 for cycle, _ in updates if cycle < clear_cycle - 80)
+        latest = sum(1 for cycle, _ in updates if cycle < clear_end)
+        assert earliest <= first_kept <= latest, (local, first_kept, earliest, latest)
+        wiped += first_kept - earliest
+        model = Counters(1)
+        for _, update in updates[first_kept:]:
+            model.update(dict(update, local=0), 0)
+        assert got == model.flows[0], (local, got, model.flows[0])
+    dut._log.info("%d updates applied before their flow was wiped", wiped)
