@@ -618,8 +618,11 @@ Statistics
 
 Each bank has one statistics unit (``jtg_stats``). Its latency histogram and
 port counters are flip-flops that count at the unit's input. The flow counters
-are kept in RAM and are updated through a five-stage pipeline, which the rest of
-this section describes.
+are kept in RAM and are updated through a five-stage pipeline. Table reads and
+the snapshot sweep have a reserved slot in every 16-cycle frame, and updates
+displaced from a claimed slot wait in a queue in front of the pipeline. Both are
+built (``jtg_stats_intake``), so the table and snapshot bounds hold with every
+update slot of a sub-bank in use.
 
 Flow counter pipeline
 ~~~~~~~~~~~~~~~~~~~~~
@@ -627,9 +630,9 @@ Flow counter pipeline
 The flow counters of a bank are split into four sub-banks by flow bits 1:0.
 Each sub-bank has a live RAM and a snapshot RAM of ``FLOWS_PER_PORT / 4`` rows,
 one 432-bit counter set a row, each with one read and one write port. One
-operation enters stage 0 a cycle. It is a counter update from the checker bank,
-or, in a cycle without one, a step of the wipe sequencer that initializes the
-counters after reset and clears them on request.
+operation enters stage 0 a cycle. It is a counter update from the checker bank
+or the displaced-update queue, or, in a cycle without one, a step of the wipe
+sequencer that initializes the counters after reset and clears them on request.
 
 .. list-table::
    :header-rows: 1
@@ -637,9 +640,9 @@ counters after reset and clears them on request.
    * - Stage
      - Work
    * - 0
-     - Reads the live row of the operation's sub-bank, compares its flow with
+     - Reads the live row of the update's sub-bank, compares its flow with
        the operations in stages 1 to 4 and decides whether it copies the row
-       into the snapshot.
+       into the snapshot. A wipe step reads no row.
    * - 1
      - Takes the RAM data or a forwarded result as the old value.
    * - 2
@@ -698,21 +701,24 @@ bank has one, which flips when the snapshot fires in cycle ``p``. An update
 carries the cycle in which the first beat of its cell arrived, and the unit
 marks it as from after the boundary when that cycle is ``p`` or later. An
 update copies when it is from after the boundary and its flow's bit differs
-from the bank's. It then writes the old value into the snapshot RAM in stage 4
-and sets the flow's bit. An update from before the boundary neither copies nor
-sets the bit, even when it reaches the unit long after ``p``. Wipe steps never
-copy, because a snapshot is refused while any bank clears, and a clear is
-refused while a snapshot is busy.
+from the bank's. It then writes the old value into the snapshot RAM in stage 4.
+Every update from after the boundary sets its flow's bit from stage 1, which
+keeps the boundary compare of an arriving update off the 512 bit enables. An
+update in stage 0 and the sweep therefore treat a flow as touched when stage 1
+sets its bit in the same cycle. An update from before the boundary neither
+copies nor sets the bit, even when it reaches the unit long after ``p``. Wipe
+steps never copy, because a snapshot is refused while any bank clears, and a
+clear is refused while a snapshot is busy.
 
 The bank has settled once its first update from after the boundary has arrived,
 or 512 cycles after ``p``. Once it has settled and no update from before the
-boundary is in the pipeline, the sweep walks the rows of every sub-bank. It
-skips a touched row in one cycle. Any other row it reads through the live read
-port, marks touched and writes into the snapshot RAM a cycle later. The
-snapshot RAM has one write port, so the sweep does not read a sub-bank in a
-cycle in which the operation in stage 3 copies into it, since that copy writes
-in the same later cycle. A sweep read also waits while the stage 4 write is to
-its own row.
+boundary is in the queue or the pipeline, the sweep walks the rows of every
+sub-bank. It skips a touched row in one cycle. Any other row it reads through
+the live read port and marks touched. The row is held in a three-stage register
+of its sub-bank and written into the snapshot RAM in stage 4 of the read cycle,
+four cycles after the read. The operation that entered stage 0 in that cycle is
+in another sub-bank or is a wipe step, so the sweep's write never meets a
+first-touch copy, which also writes in stage 4.
 
 The histogram and port counters are copied into their snapshot registers by
 group, each when its own input passes the boundary:
@@ -733,42 +739,36 @@ group, each when its own input passes the boundary:
 
 ``SNAP_BUSY`` drops when every group and every sub-bank has its copy.
 
-A live read port serves the pipeline first, then a live table read, then the
-sweep. Snapshot table reads use the snapshot RAM's read port, which only a
-snapshot write of the same row blocks. A sub-bank's live port is therefore free
-only in a cycle whose operation falls in another sub-bank, and a long run of
-updates to one sub-bank stops its table reads and its sweep. The change below
-gives both a fixed share of every sub-bank.
+A live read port serves an update in stage 0 first, then a live table read,
+then the sweep. Snapshot table reads use the snapshot RAM's read port, which
+only a snapshot write of the same row blocks. Without the reserved slots below,
+a long run of updates to one sub-bank would stop its table reads and its sweep.
 
 Reserved slots
 ~~~~~~~~~~~~~~
 
-A four-bit frame counter divides time into frames of 16 cycles, and the first
-cycle of every frame is a reserved slot. A reserved slot is claimed when a live
-table read waits, the sweep has a row to read in any sub-bank, or the wipe has
-a step to take. In a claimed slot no update enters stage 0, and the four live
-read ports go to the table read and the sweep. Where both want the same
-sub-bank, the sweep goes first, except in every fourth reserved slot (frame
-number a multiple of four), where the table read goes first. A waiting wipe
-step enters stage 0 in the claimed slot. It reads no row, and no clear runs
-while the sweep does, so it takes no port from the table read. An unclaimed
-reserved slot carries an update as any other cycle does, and outside reserved
-slots the port order is unchanged.
+A six-bit frame counter divides time into frames of 16 cycles, and the first
+cycle of every frame is a reserved slot. The claim of a reserved slot is
+registered in the last cycle of the frame before. The slot is claimed when in
+that cycle a live table read waits, the sweep has rows left in any sub-bank, or
+the wipe has a step to take. In a claimed slot no update enters stage 0, and the
+four live read ports go to the table read and the sweep. Where both want the
+same sub-bank, the sweep goes first, except in every fourth reserved slot (frame
+number a multiple of four), where the table read goes first. A waiting wipe step
+enters stage 0 in the claimed slot. It reads no row, and no clear runs while the
+sweep does, so it takes no port from the table read. An unclaimed reserved slot
+carries an update as any other cycle does, and outside reserved slots the port
+order is unchanged. A claim that finds its user already served leaves the slot
+empty, which the queue depth below allows for.
 
-The sweep writes its row into the snapshot RAM in stage 4 of the cycle in
-which it read, four cycles after the read, with the data held in a three-stage
-register per sub-bank. The operation that entered stage 0 in that cycle is in
-another sub-bank or there is none, so that write never meets a first-touch
-copy, in a claimed slot or in any other cycle. The stage 3 rule above is then
-dropped.
-
-The table read and the sweep read can meet the stage 4 write of their own row.
-A table read is then still made, and its data is taken from the stage 4 result
-registered with the read instead of the RAM. Otherwise a run of updates to one
-flow could deny it every reserved slot. The sweep does not meet this case,
+A live table read can meet the stage 4 write of its own row. It is then still
+granted, the RAM read is not made, and the response takes the stage 5 copy of
+the stage 4 result. Otherwise a run of updates to one flow could deny it every
+reserved slot. Within the misdelivery limit the sweep does not meet this case,
 because it starts only after every update from before the boundary has been
-written, and a later update of a flow marks the flow touched in stage 0, so the
-sweep skips it.
+written, and a later update of a flow marks the flow touched, so the sweep
+skips it. A sweep read still waits while the stage 4 write is to its own row,
+which only a late merge beyond the limit can bring about.
 
 Displaced-update queue
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -780,6 +780,11 @@ queue is a ``jtg_checker_queue`` of depth 64, whose two head registers give it
 66 entries and one pop a cycle. The wipe sequencer steps in a claimed slot or
 in a cycle without an update to issue. The histogram and port counters still
 count at the unit's input and do not see the queue.
+
+An entry keeps the update's mark as from after the boundary together with the
+bank's epoch bit of its arrival. If the bank's bit has flipped since, a later
+snapshot has fired and the update is from before its boundary, so the mark is
+dropped as the entry enters stage 0.
 
 The depth follows from the bank budget of the specification. Cycles are counted
 in any window of ``W`` consecutive cycles.
@@ -835,13 +840,16 @@ meet a flow whose update still waits:
 A full queue cannot occur within the specification's traffic, since it holds
 at most 52 of its 66 entries. Traffic beyond the misdelivery limit can exceed
 the bank budget for as long as it lasts. The unit then raises a registered hold
-to the checker bank once the queue holds 58 entries, and the checker stops its
-merge. The seven updates already past the merge, or in the hold register,
-still fit. Records then back up in the checker's queues, and those that find a
-queue full are dropped and counted as ``OVERRUN``, which the specification
-allows beyond the limit. No update is lost in the statistics unit, and the
-reserved slots keep their share, so the bounds below hold in every traffic
-pattern. An assertion reports an update that arrives while the queue is full.
+(``update_hold_o``) once the queue holds 58 entries, for the checker bank to
+stop its merge. The seven updates already past the merge, or in the hold
+register, still fit. Records then back up in the checker's queues, and those
+that find a queue full are dropped and counted as ``OVERRUN``, which the
+specification allows beyond the limit. With the hold taken, no update is lost
+in the statistics unit, and the reserved slots keep their share, so the bounds
+below hold in every traffic pattern. An assertion reports an update that
+arrives while the queue is full. The checker bank does not take the hold yet,
+and the top leaves it unconnected, so beyond the limit an update can still be
+lost. This is listed among the known issues.
 
 Beyond the limit, a record from before the boundary can also leave the slow
 path as ``LATE_MERGE`` after its flow has been copied. It is applied to the
@@ -852,8 +860,9 @@ Bounds
 ~~~~~~
 
 A live table read waits for a free cycle of its sub-bank or a claimed reserved
-slot. A reserved slot whose frame number is a multiple of four comes within 64
-cycles, and in it the table read goes first.
+slot. It claims every reserved slot while it waits, and the slot of a frame
+whose number is a multiple of four, in which the table read goes first, comes
+within 64 cycles of the first cycle of the wait.
 
 .. list-table::
    :header-rows: 1
@@ -888,13 +897,15 @@ runs during the sweep, so the wipe takes none of these slots.
    * - Touched rows skipped, one cycle each
      - 128
    * - Last snapshot write and completion
-     - 6
+     - 9
    * - Worst case, against 4,096
-     - 3,459
+     - 3,462
 
 A waiting wipe step claims the next reserved slot, so a clear ends within
-``16 * FLOWS_PER_PORT`` cycles (8,192 at ``FLOWS_PER_PORT`` 512) in every traffic
-pattern.
+``16 * FLOWS_PER_PORT + 6`` cycles of its request (8,198 at ``FLOWS_PER_PORT``
+512) in every traffic pattern. The 6 further cycles are the request's register
+and the last step's way through the pipeline.
 
 ``test_stats`` checks the table read and snapshot bounds with one sub-bank
-saturated (``test_saturated_sub_bank``).
+saturated (``test_saturated_sub_bank``) and the clear bound with every sub-bank
+saturated (``test_clear_under_load``).

@@ -269,7 +269,8 @@ The change that gives table reads and the snapshot sweep a reserved share of
 each statistics sub-bank was reviewed from its description alone. Rows R1, R2, R5,
 R7 and R8 concern the pipeline as built, and the RTL was read against each. The
 fix column gives what the design now does, and the last column the test that
-shows it, where the row was a fault of the RTL.
+shows it, where the row was a fault of the RTL. The change has since been
+built, and R1 and R4 name the unit tests that run it.
 
 .. list-table::
    :header-rows: 1
@@ -285,10 +286,10 @@ shows it, where the row was a fault of the RTL.
        sub-bank's snapshot RAM in one cycle, so one row keeps the previous
        snapshot.
      - high
-     - The RTL already skips a sweep read when stage 3 copies into its sub-bank,
-       and the description now says so. With reserved slots the sweep writes in
-       stage 4 of its own read cycle, which is always free.
-     - Description only. ``test_snapshot``, ``test_full_load`` (unit)
+     - The RTL skipped a sweep read when stage 3 copied into its sub-bank. With
+       reserved slots the sweep writes in stage 4 of its own read cycle, which
+       no first-touch copy uses, and that rule is dropped.
+     - ``test_snapshot``, ``test_full_load``, ``test_saturated_sub_bank`` (unit)
    * - R2
      - Forwarding placed in stage 1 cannot take the result of an operation one
        or two ahead, so two updates of one flow at distance 1 or 2 lose a cell
@@ -313,7 +314,7 @@ shows it, where the row was a fault of the RTL.
      - medium
      - A waiting wipe step claims the next reserved slot and enters stage 0 in
        it without a read port, so a clear ends within 16 cycles a flow.
-     - Description only, the reserved slots are not built
+     - ``test_clear_under_load`` (unit)
    * - R5
      - A table read or an update during the wipe after reset reads an
        uninitialized row, or waits longer than 256 cycles.

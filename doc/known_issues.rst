@@ -39,9 +39,10 @@ Timing and area
        The whole-design figures of the README were measured before the
        builder's free-cycle tready select moved behind the flops.
    * - Statistics sweep row misses by the timing report in the whole design
-     - ``make synth`` gives -99.1 ps from ``table_op_q`` to ``u_flow.sweep_row_q``
-       through an unbuffered fan-out. Alone the unit meets (152.8 ps and 2.1 ps
-       by the estimate, ``make synth-unit UNIT=jtg_stats``).
+     - ``make synth`` gave -99.1 ps from ``table_op_q`` to ``u_flow.sweep_row_q``
+       through an unbuffered fan-out, before the reserved slots were built, and
+       has not been run since. Alone the unit meets (193.2 ps and 19.4 ps by the
+       estimate, ``make synth-unit UNIT=jtg_stats``).
    * - Checker margin in the whole design is small
      - ``make synth`` gives 26.7 ps from the state RAM's bank select to
        ``result_q``, under the longer aim that the scheduler's miss sets.
@@ -99,6 +100,12 @@ Function
        next head is read, so a starving run that begins right after a choice
        starts one cycle late. ``test_top_starvation`` fails on its two episodes
        of this kind, with ``irq_o`` one cycle later than the specification gives.
+   * - The checker bank does not take the statistics hold
+     - ``jtg_stats`` raises ``update_hold_o`` once 58 updates wait in its
+       displaced-update queue, and the top leaves it unconnected. Within the
+       misdelivery limit the queue holds at most 52. Beyond it, a long run of
+       claimed reserved slots can fill the queue, and an update is then lost
+       (the assertion ``NoUpdateLost`` reports it).
    * - A ramp that takes over a flow at a profile apply starts from the wrong gap
      - A flow that ran on/off bursts and is switched to a ramp by an apply forms
        its first ramp cell as if its ramp gap were already ``max(G + STEP, B)``.
@@ -107,13 +114,6 @@ Function
        ``test_top_full_ports`` (``WholePortsAndMidRunApply``) fails from that cell
        on. The specification says nothing further on a change of kind at an
        apply, so it may be read the other way.
-   * - ``test_saturated_sub_bank`` fails: statistics table reads and the
-       snapshot sweep use free sub-bank slots only
-     - A run of 800 updates to one sub-bank, the longest the bank budget
-       allows, keeps a live table read of that sub-bank waiting beyond the
-       256-cycle bound of the specification (``TableWithinLimit`` reports it).
-       The reserved slots and the displaced-update queue described under
-       Statistics in the design manual are not built yet.
 
 Verification
 ------------

@@ -331,6 +331,12 @@ Corner cases
        to the flows of one sub-bank with 54 idle cycles between them, reads
        those flows back to back and fires a snapshot in the second run. Every
        live read must finish within 256 cycles and the copy within 4,096.
+   * - A statistics clear with every update slot in use
+     - ``test_clear_under_load`` of ``test_stats`` clears in the middle of runs
+       of 800 updates spread over every flow. ``CLEAR_BUSY`` must drop within
+       the clear bound of the design manual (section Statistics), and each
+       flow must then hold exactly the updates from some point on, with every
+       update more than 80 cycles older than the clear wiped.
    * - A whole port's flows due in one slot while their channel has no credit
      - In ``test_top_credits`` 32 flows on channel 2 fall due in the same cycle
        with four credits, and again while every return is held back. In
