@@ -39,8 +39,25 @@ module jtg_slowpath_props
   localparam int unsigned InsideLimit = StageRecords + 2 + (NUM_PORTS - 1);
   localparam int unsigned QuietCycles = RecordLatency + 2 + StageRecords + ReportDelay;
 
+  // A record is delivered at most DeliveryAge cycles after its arrival cycle.
+  // Two records further apart than that are in order whatever their low bits
+  // say, so the order cycle is compared only between records this close.
+  localparam int unsigned DeliveryAge = RecordLatency + StageWait + 1;
+  localparam int unsigned GapBits = $clog2(DeliveryAge + 2);
+  localparam logic [GapBits-1:0] GapLimit = GapBits'(DeliveryAge + 1);
+  localparam logic [GapBits-1:0] RecordGapLimit = GapBits'(RecordLatency + 1);
+
   typedef logic [BankBits-1:0] bank_t;
   typedef logic [InsideBits-1:0] inside_t;
+  typedef logic [GapBits-1:0] gap_t;
+
+  // cycles since an event, held at the limit once it is further back
+  function automatic gap_t gap_next(logic event_now, gap_t gap, gap_t limit);
+    if (event_now) begin
+      return gap_t'(1);
+    end
+    return (gap == limit) ? limit : gap + 1'b1;
+  endfunction
 
   `JTG_FORMAL_RESET
   `JTG_FREE_CHOICE(pick)
@@ -82,7 +99,7 @@ module jtg_slowpath_props
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     logic valid_q;
-    logic seen_q;
+    gap_t gap_q;
     order_cycle_t last_q;
     order_cycle_t arrival;
     order_cycle_t age;
@@ -96,12 +113,12 @@ module jtg_slowpath_props
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         valid_q <= 1'b0;
-        seen_q  <= 1'b0;
+        gap_q   <= RecordGapLimit;
         last_q  <= '0;
       end else begin
         valid_q <= record_valid_i[port];
+        gap_q   <= gap_next(record_valid_i[port], gap_q, RecordGapLimit);
         if (record_valid_i[port]) begin
-          seen_q <= 1'b1;
           last_q <= arrival;
         end
       end
@@ -111,8 +128,10 @@ module jtg_slowpath_props
     `JTG_REQUIRE(SlowRecordPort,
                  !record_valid_i[port] || (32'(record_i[port].arrival_port) == port))
     `JTG_REQUIRE(SlowRecordAge, !record_valid_i[port] || (age <= order_cycle_t'(since_q)))
+    // a record seen more than RecordLatency cycles after the last is later anyway
     `JTG_REQUIRE(SlowRecordOrder,
-                 !(record_valid_i[port] && seen_q) || ((step != '0) && !step[OrderCycleBits-1]))
+                 !(record_valid_i[port] && (gap_q != RecordGapLimit)) ||
+                 ((step != '0) && !step[OrderCycleBits-1]))
     `JTG_REQUIRE(SlowRecordElsewhere,
                  !arrived[port] || (32'(record_i[port].flow[FlowBits+:BankBits]) != port))
   end
@@ -123,9 +142,11 @@ module jtg_slowpath_props
 
   for (genvar bank = 0; bank < NUM_PORTS; bank++) begin : g_bank
     logic [HeldBits-1:0] held_q;
-    logic delivered_q;
+    gap_t delivered_gap_q;
     order_key_t last_key_q;
     order_key_t key;
+    order_cycle_t age;
+    logic recent;
 
     assign bank_key[bank] = key;
     inside_t inside_q;
@@ -143,21 +164,23 @@ module jtg_slowpath_props
             cycle: slow_record_o[bank].arrival_cycle[OrderCycleBits-1:0],
             port: slow_record_o[bank].arrival_port
         };
+    assign age = cycle_i - key.cycle;
+    assign recent = (delivered_gap_q != GapLimit);
     assign leaves = inside_t'(slow_valid_o[bank]) + inside_t'(bank_event_o[bank].overrun);
     assign bank_settled[bank] = (inside_q == '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        held_q      <= '0;
-        delivered_q <= 1'b0;
-        last_key_q  <= '0;
-        inside_q    <= '0;
+        held_q          <= '0;
+        delivered_gap_q <= GapLimit;
+        last_key_q      <= '0;
+        inside_q        <= '0;
       end else begin
-        held_q   <= held_q + HeldBits'(slow_valid_o[bank]) - HeldBits'(slow_release_i[bank]);
-        inside_q <= inside_q + arrivals - leaves;
+        held_q          <= held_q + HeldBits'(slow_valid_o[bank]) - HeldBits'(slow_release_i[bank]);
+        inside_q        <= inside_q + arrivals - leaves;
+        delivered_gap_q <= gap_next(slow_valid_o[bank], delivered_gap_q, GapLimit);
         if (slow_valid_o[bank]) begin
-          delivered_q <= 1'b1;
-          last_key_q  <= key;
+          last_key_q <= key;
         end
       end
     end
@@ -168,14 +191,17 @@ module jtg_slowpath_props
     `JTG_PROVE(
         SlowRightBank,
         !slow_valid_o[bank] || (slow_record_o[bank].flow[FlowBits+:BankBits] == bank_t'(bank)))
-    `JTG_PROVE(SlowBankInOrder, !(slow_valid_o[bank] && delivered_q) || key_before(last_key_q, key))
+    `JTG_PROVE(SlowDeliveredAge, !slow_valid_o[bank] || (age <= order_cycle_t'(DeliveryAge)))
+    `JTG_PROVE(SlowBankInOrder, !(slow_valid_o[bank] && recent) || key_before(last_key_q, key))
     `JTG_PROVE(SlowNoExtraLeaves, leaves <= inside_q)
     `JTG_PROVE(SlowInsideBounded, inside_q <= inside_t'(InsideLimit))
   end
 
   // Moves leave in one order over all banks, which also orders the records
   // of one bank that came from different ports.
-  logic moved_q;
+  gap_t moved_gap_q;
+  logic moved_recent;
+  logic move_after;
   order_key_t last_move_q;
   order_key_t move_key;
   logic [1:0] moves;
@@ -193,16 +219,21 @@ module jtg_slowpath_props
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      moved_q     <= 1'b0;
+      moved_gap_q <= GapLimit;
       last_move_q <= '0;
-    end else if (moves != '0) begin
-      moved_q     <= 1'b1;
-      last_move_q <= move_key;
+    end else begin
+      moved_gap_q <= gap_next(moves != '0, moved_gap_q, GapLimit);
+      if (moves != '0) begin
+        last_move_q <= move_key;
+      end
     end
   end
 
   `JTG_PROVE(SlowOneMove, moves <= 2'd1)
-  `JTG_PROVE(SlowMovesInOrder, !((moves != '0) && moved_q) || key_before(last_move_q, move_key))
+  assign moved_recent = (moved_gap_q != GapLimit);
+  assign move_after   = key_before(last_move_q, move_key);
+
+  `JTG_PROVE(SlowMovesInOrder, !((moves != '0) && moved_recent) || move_after)
 
   // one record followed from its arrival until it leaves its stage
   logic tracking_q;

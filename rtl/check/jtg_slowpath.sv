@@ -233,32 +233,44 @@ module jtg_slowpath
   end
 
 `ifndef SYNTHESIS
-  order_key_t last_move_q;
-  logic moved_q;
-  order_key_t winner_key;
+  // The order is checked on the whole arrival cycle, because two moves can
+  // be any number of cycles apart and the order cycle wraps.
+  cycle_t winner_cycle;
+  port_t  winner_port;
+  cycle_t last_cycle_q;
+  port_t  last_port_q;
+  cycle_t move_step;
+  logic   move_after;
+  logic   moved_q;
 
   always_comb begin
-    winner_key = '0;
+    winner_cycle = '0;
+    winner_port  = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (win[port]) begin
-        winner_key = candidate[port];
+        winner_cycle = stage_head[port].arrival_cycle;
+        winner_port  = port_t'(port);
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      moved_q <= 1'b0;
-      last_move_q <= '0;
+      moved_q      <= 1'b0;
+      last_cycle_q <= '0;
+      last_port_q  <= '0;
     end else if (|win) begin
-      moved_q <= 1'b1;
-      last_move_q <= winner_key;
+      moved_q      <= 1'b1;
+      last_cycle_q <= winner_cycle;
+      last_port_q  <= winner_port;
     end
   end
 
+  assign move_step  = winner_cycle - last_cycle_q;
+  assign move_after = (move_step == '0) ? (last_port_q < winner_port) : !move_step[CycleBits-1];
 `endif
 
   `JTG_ASSERT(OneMovePerCycle, $onehot0(win))
-  `JTG_ASSERT(MovesInOrder, (|win) && moved_q |-> key_before(last_move_q, winner_key))
+  `JTG_ASSERT(MovesInOrder, (|win) && moved_q |-> move_after)
 
 endmodule

@@ -610,6 +610,33 @@ async def test_misdelivered_between(dut):
     assert sum(u["misdelivered"] for u in flow) >= 8 * (1600 // 128)
 
 
+@cocotb.test()
+async def test_moves_far_apart(dut):
+    """Two misdelivered cells of a port more than half the order-cycle range apart."""
+    bench = await begin(dut, 19)
+    start = bench.cycle + 20
+    gap = 1400
+    cells = []
+
+    # port 1 is idle in between, port 2 keeps sending its own cells
+    quiet = PortTimeline(1, start)
+    quiet.add(cells, 64, 0, 9)
+    quiet.add(cells, 64, 0, 9, gap=gap)
+    busy = PortTimeline(2, start + 1)
+    busy.add(cells, 64, 3, 5)
+    while busy.free < start + gap:
+        busy.add(cells, 64, 2, 4, gap=6)
+    busy.add(cells, 64, 3, 5, gap=1)
+    own = PortTimeline(0, start + 2)
+    for _ in range(4):
+        own.add(cells, 64, 0, 9, gap=3)
+    bench.send(cells, bench.sources(cells, impaired=False))
+    await bench.drain()
+    bench.check_exact()
+    assert [u["cls"] for u in bench.updates[0]] == [IN_ORDER] * 6
+    assert [u["misdelivered"] for u in bench.updates[3]] == [1, 1]
+
+
 async def aligned_burst(dut, seed, distinct_banks):
     bench = await begin(dut, seed)
     ports = bench.ports
