@@ -129,11 +129,13 @@ Verification
        Verilator run of every first parameter set) 1,092 s and mutants 473 s.
        The coverage step is dominated by the Verilator builds of the
        eight-port configuration.
-   * - The late-merge cover point is not hit
-     - ``make coverage`` gives 99.9% of lines and 99.3% of branches with the
+   * - The coverage figures predate the late-merge test
+     - ``make coverage`` gave 99.9% of lines and 99.3% of branches with the
        exclusions of ``dv/coverage_exclusions.txt``, and 22 of its 23 cover
-       points. The late merge beyond the misdelivery limit is never reached,
-       for the reason given under ``ERR.LATE_MERGE`` below.
+       points, before ``test_top_rx_late_merge`` was added. The missing point
+       is the late merge, which that test now reaches (its ``LATE_MERGE``
+       counter of bank 0 is nonzero), but ``make coverage`` has not been run
+       again since.
    * - Only one full-default test runs every window size
      - ``test_top_rx_misdelivery`` runs eight ports and 512 flows with ``WINDOW``
        32, 64 and 128. ``test_top_rx_snapshot`` runs the default configuration
@@ -156,18 +158,6 @@ Verification
        a sideband transfer for a quiescing port is covered by ``test_credit``
        only. The model takes a ``CREDIT_INIT`` write at once, so a top-level test
        would write it only while no run is active.
-   * - ``ERR.LATE_MERGE`` is never raised at the top level
-     - Misdelivery beyond the limit gave overruns or no error at all, never a
-       late merge. On four ports of 64 flows, port 0 sent its own 64-byte cells
-       back to back into bank 0 while one, two or three other ports sent bursts
-       of 8 to 128 cells into that bank, at line rate or every 4, 6 or 8 cycles.
-       The bursts used flows of their own, bank 0's own flow, or flows 4, 8 or 16
-       apart. Other runs sent every 2nd to 16th cell of ports 1 to 3 into
-       bank 0 and misdelivered the rest to the other banks for up to 1,024
-       cycles. Bank 0 overran from three ports with 24 cells each at line rate, or
-       from two ports with 64 cells of one flow. Its mask, interrupt and clear are
-       therefore not tested, and ``test_top_errors`` only checks that the bit
-       agrees with the ``LATE_MERGE`` counters.
    * - ``ERR.SLOW_OVERRUN`` is raised only with four ports
      - With two ports, one port misdelivering at line rate stays within what the
        bank takes, so the two-port set of ``test_top_errors`` does not mask or

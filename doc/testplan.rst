@@ -212,7 +212,7 @@ parameter range below names the other sets. ``test_top_rx_classes`` sends
    * - Every ``ERR`` bit raised by its own cause, ``IRQ_STATUS``, ``irq_o``
        under each mask, write 1 to clear bit by bit
      -
-     - ``test_top_errors``
+     - ``test_top_errors``, ``test_top_rx_late_merge`` (``LATE_MERGE``)
    * - A read and a write of one register in the same cycle, writes to
        read-only registers, a credit ceiling lowered below the counter
      -
@@ -270,7 +270,8 @@ Each configuration of the Makefile runs at least one top-level test.
    * - ``NUM_PORTS``, ``FLOWS_PER_PORT``, ``WINDOW``
      - Top-level tests
    * - 2, 256, 64
-     - every top-level test but ``test_top_rx_misdelivery``
+     - every top-level test but ``test_top_rx_misdelivery``,
+       ``test_top_rx_overload`` and ``test_top_rx_late_merge``
    * - 2, 64, 32
      - ``test_top_rx_corners``
    * - 4, 256, 128
@@ -281,7 +282,8 @@ Each configuration of the Makefile runs at least one top-level test.
    * - 2, 512, 128
      - ``test_top_reset``
    * - 8, 512, 64
-     - ``test_top_rx_misdelivery``, ``test_top_rx_snapshot``
+     - ``test_top_rx_misdelivery``, ``test_top_rx_snapshot``,
+       ``test_top_rx_overload``, ``test_top_rx_late_merge``
 
 Corner cases
 ------------
@@ -319,6 +321,24 @@ Corner cases
        back to back for 3,000 cycles. ``OVERRUN`` of port 0 equals the model's
        classified cells of the bank less the cells it counted by class, and the
        bank's flows hold as many cells as its class counters.
+   * - A late merge beyond the misdelivery limit
+     - In ``test_top_rx_late_merge`` all eight ports send 64-byte cells back
+       to back for 800 cycles. Port 0 sends every other cell to bank 0 and
+       misdelivers the rest, and the other ports misdeliver every cell, one in
+       eight of them to bank 0. Every stage of the slow path stays full, so a
+       record waits about as many cycles as the stages hold records, and
+       records for bank 0 reach it after own records of later arrival have
+       been released. ``LATE_MERGE`` of bank 0 must be nonzero and that of
+       every other bank zero. Each flow is fed by one port, so a late merge
+       changes no class. The arrival counters equal the model's, each bank's
+       ``OVERRUN`` equals the model's classified cells of the bank less the
+       cells it counted by class, and ``ERR`` holds exactly ``SLOW_OVERRUN``
+       and ``LATE_MERGE``. The test then masks ``LATE_MERGE`` into ``irq_o``,
+       clears ``SLOW_OVERRUN`` under its own mask, and clears ``LATE_MERGE``
+       with a one (a zero write keeps it), with ``irq_o`` following four cycles
+       after each write. ``test_over_limit`` of ``test_checker`` reaches late
+       merges with eight ports and random misdelivery and checks each record
+       applied once in the order the bank applied them.
    * - A statistics clear during a snapshot
      - ``test_clear_during_snapshot`` of ``test_stats`` fires a snapshot under
        traffic and clears in its firing cycle, then one cycle later in each

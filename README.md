@@ -58,7 +58,7 @@ software is [sw/jtg_regs.h](sw/jtg_regs.h).
 | Sequence checker: window of 32, 64 or 128, arrival-order merge with the misdelivery slow path | `test_checker`, `test_top_rx_corners`, `test_top_rx_misdelivery` |
 | Statistics: per-flow counters, latency histogram, port counters, snapshot at a programmed time | `test_stats`, `test_top_snapshot`, `test_top_rx_snapshot` |
 | Register file and indirect tables | `test_control`, `test_top_registers`, `test_top_register_pairs`, `test_top_table_paths` |
-| Sticky errors, error mask and `irq_o` | `test_control`, `test_top_errors` |
+| Sticky errors, error mask and `irq_o` | `test_control`, `test_top_errors`, `test_top_rx_late_merge` |
 | Reset in mid-traffic and during the initialization sweep, first cycle of every port after reset and after the sweep | `test_top_reset` |
 
 ## Running
@@ -154,7 +154,7 @@ refusal and the sequence give-back changes.
 | Eight ports, back-to-back 64-byte cells, one cell in eight misdelivered, no overrun, no unclassified cell | met on the default configuration, with aligned bursts | `make test` (`test_top_rx_misdelivery`) |
 | Every latency equal to the model's to the 2^-16 ns unit, including across a step | met | `make test` (`test_top_latency`, `test_top_rx_classes`) |
 | A cell lagging its due by more than 2^31 cycles is still ordered and sent correctly | the scheduler's due compares proved exact for any two run cycles less than 2^47 apart, across 2^47 and 2^48 | `make formal` (`jtg_sched_compare`) |
-| Line and branch coverage at least 90%, every cover point of the test plan hit | 99.9% of lines (2,723 of 2,726), 99.3% of branches (1,008 of 1,015), 22 of 23 cover points; late merge is not hit (see known issues) | `make coverage` in `.ci/run`, every case of its list |
+| Line and branch coverage at least 90%, every cover point of the test plan hit | 99.9% of lines (2,723 of 2,726), 99.3% of branches (1,008 of 1,015), 22 of 23 cover points, measured before the late-merge test was added (see known issues) | `make coverage` in `.ci/run`, every case of its list |
 | RTL mutants killed by the named test | 26 of 30 killed, 2 proved equivalent (`verifier.01`, `sched.05`), 2 waived as equivalent, none open | `make mutants` in `.ci/run`, every row |
 | Snapshot copy within 4,096 cycles | about 180 cycles (2 ports, 256 flows) and 250 cycles (default), worst 2,126 at full load on one flow in the unit test | `make test` (`test_top_rx_snapshot`, `test_stats`) |
 | 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | not met: the flow scheduler misses (see Synthesis below), every other unit meets by the synthesis estimate | `make synth`, `make synth-unit` |
