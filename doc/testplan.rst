@@ -313,6 +313,13 @@ Corner cases
        an entry (``QueueHeadAfterPop``), and the same property is bound into
        both queues of every bank in ``test_checker``, whose over-limit case
        drains the misdelivery queues at one record a cycle.
+   * - Two misdelivered records of one port more than 1,024 cycles apart
+     - The slow path orders records on 11 bits of their arrival cycle.
+       ``test_moves_far_apart`` of ``test_checker`` sends two misdelivered
+       cells of port 1 1,400 cycles apart, with port 1 idle in between, and
+       two of port 2 with its own cells in between. The moves must keep
+       arrival order by whole arrival cycles, and each bank must classify
+       its records exactly as the model does.
    * - One bank overloaded far beyond the misdelivery limit
      - In ``test_overrun_every_record`` of ``test_checker`` every other port
        misdelivers to bank 0 at line rate for 2,000 cycles. Every record is
