@@ -140,15 +140,6 @@ Verification
      - ``test_top_rx_misdelivery`` runs eight ports and 512 flows with ``WINDOW``
        32, 64 and 128. ``test_top_rx_snapshot`` runs the default configuration
        with ``WINDOW`` 64 only.
-   * - ``test_top_rx_classes`` fails on four ports: the slow path's
-       ``MovesInOrder`` assertion fires
-     - With 20,000 cycles of impaired traffic on four ports of 256 flows
-       (``WINDOW`` 128) the assertion ``u_slowpath.MovesInOrder`` fails after
-       110,802 ns of simulated time. Verilator stops there, and the simulator
-       of CI exits with an error after every check of the test has passed,
-       with no overrun and no late merge. With 15,000 cycles the simulator of
-       CI reports it after 84,034 ns, and with 3,200 and 10,000 cycles it does
-       not fire. The two-port run of 20,000 cycles passes on both simulators.
    * - A change of burst count at a profile apply is not tested
      - The specification does not say how a flow whose burst position is at or
        beyond the new ``N`` continues. ``test_top_full_ports`` changes burst
