@@ -409,8 +409,9 @@ slip (32 bits each, saturating), read through the slip table.
 
 A write to the entry of a flow whose cell is in the scheduler changes its
 configuration at once. When that cell reaches the choice it is dropped without a
-credit (port counter ``TX_DROPPED``). The drop takes the place of a choice, so no
-cell is chosen in that cycle or the next. If the flow is still enabled, its next
+credit (port counter ``TX_DROPPED``). A write performed in the cycle in which
+that cell would be chosen comes first, so the cell is dropped. The drop takes the
+place of a choice, so no cell is chosen in that cycle or the next. If the flow is still enabled, its next
 cell is formed from the new configuration in the cycle after the drop and placed
 in the cycle after that, and its ideal time is the dropped cell's. Enabling a flow
 that has no cell in the scheduler places a first cell with
@@ -921,8 +922,8 @@ minimum (2^40 - 1) and the receive flow bitmaps (all ones). Writing a flow table
 also sets its next sequence to the initial sequence and its slip counters to zero.
 
 Table operations meet traffic as follows. A transmit flow write takes effect in one
-cycle, before or after a choice of that flow in the same cycle, as stated under
-the emission rule. A receive flow write or a live statistics read is performed in a
+cycle, ahead of a choice of that flow in the same cycle, as stated under the
+emission rule. A receive flow write or a live statistics read is performed in a
 free slot of its bank, so a cell of that flow is either wholly before or wholly
 after it. ``CONTROL`` bit 4 clears every live counter, bin and port counter bank by
 bank in free slots (``CLEAR_BUSY``). A cell counted before a flow is cleared is lost
