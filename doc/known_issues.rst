@@ -113,6 +113,12 @@ Function
        flow while the start sequencer has not yet reached that flow, and the
        sequencer then forms the flow's start cell as well. ``NoDoubleLink``
        fires in that case. No test writes a flow during the start sequence.
+   * - A flow that leaves on/off bursts at an apply loses its burst position
+     - The scheduler resets a flow's burst position whenever it forms a cell of
+       another kind, while the specification and the model keep the profile
+       state across an apply. The difference shows only when an apply switches
+       a flow from bursts to another kind and a later apply switches it back.
+       No test does that.
    * - The checker bank does not take the statistics hold
      - ``jtg_stats`` raises ``update_hold_o`` once 58 updates wait in its
        displaced-update queue, and the top leaves it unconnected. Within the
