@@ -223,7 +223,7 @@ unit_params_jtg_sched_profile :=
 $(foreach u,form slip wheel queue choice,$(eval unit_params_jtg_sched_$(u) := FLOWS_PER_PORT))
 # the link store takes its sizes from jtg_sched (FLOWS_PER_PORT, and the
 # write and read ports that the scheduler gives it)
-unit_words_jtg_sched_links = -GFLOWS=$(word 2,$(subst _, ,$(1))) -GWRITES=20 -GREADS=2
+unit_words_jtg_sched_links = -GFLOWS=$(word 2,$(subst _, ,$(1))) -GWRITES=19 -GREADS=2
 unit_gparams = $(filter $(foreach n,$(unit_params_$(1)),-G$(n)=%),$(call gparams,$(2))) \
   $(call unit_words_$(1),$(2))
 

@@ -11,11 +11,15 @@ Flow scheduler
 
 This section is the reviewed pipeline that the scheduler is being rebuilt to.
 The RTL has its six-entry holding set, its due compares by the sign of the
-difference and its sequence give-back at run stop. The registered queue heads,
-the split choice, the single cell store and the split formation are not built
-yet. Today's scheduler completes each queue head from its store's read data and
-chooses in the same cycle, which is the path that misses the clock (see the
-known issues).
+difference and its sequence give-back at run stop. It also has the registered
+queue heads: every wheel queue and late queue keeps its head and second in flops
+with its size class, the second is refilled through one due store per port, the
+fine slot word carries each list's second, and the late-queue links are written
+by holding entry. The split choice, the single cell store and the split
+formation are not built yet. Each channel still keeps a store of tag, length and
+sequence, read when a cell becomes a queue head, because the builder takes these
+fields with the descriptor. The choice among the heads is made in one cycle,
+which is the path that misses the clock (see the known issues).
 
 Every port has its own scheduler. It holds the port's wheel (coarse and fine
 slots), a wheel queue and a late queue for each of the eight channels, the

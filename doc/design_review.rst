@@ -245,13 +245,13 @@ the same way, and the last column names the test that covers it.
      - low
      - Each queue keeps its size class (empty, one, two, three or more), and the
        merge and move rows use it.
-     - not built yet (pipelined scheduler)
+     - ``test_sched`` (unit, ``test_merge_while_refill``)
    * - P10
      - A pop and a move on a late queue holding one cell had no stated order, so
        the moved cell could be lost.
      - low
      - Pop, then move, as for a wheel queue's pop and merge.
-     - not built yet (pipelined scheduler)
+     - ``test_sched`` (unit, ``test_late_pop_and_move``)
    * - P11
      - A commit that pops the last cell of a wheel queue while a merge brings a
        list gives the order stage an empty item, so the list's head is chosen one
@@ -259,7 +259,8 @@ the same way, and the last column names the test that covers it.
      - low
      - The wheel item is ``pop ? (two or more ? second : merge head) : (head valid
        ? head : merge head)``.
-     - not built yet (pipelined scheduler)
+     - ``test_sched`` (unit, ``test_last_pop_meets_merge``, for the queue's pop
+       and merge. The order stage is not built yet)
 
 
 Statistics reserved slots

@@ -23,10 +23,11 @@ Timing and area
        profile RAM's read address. It missed by 1,933 ps (-484 ps by the
        synthesis estimate of the layout) with 188,245 cells before the holding
        set grew from four entries to six. The whole design gives -2,074.4 ps
-       and -235 ps by the estimate (``make synth``). The pipelined scheduler of
-       the design manual (registered queue heads, a choice split over two
-       cycles, one cell store per port, a split formation) was reviewed but is
-       not built yet.
+       and -235 ps by the estimate (``make synth``). These figures were taken
+       before the queue heads were registered. Of the pipelined scheduler of
+       the design manual, the registered queue heads are built, and the choice
+       split over two cycles, the single cell store per port and the split
+       formation are not.
    * - Builder and credit manager paths fail in the whole design
      - The scheduler's descriptor valid and consume outputs come from its
        choice without a register, so the builder's staged-slot load and
@@ -46,10 +47,11 @@ Timing and area
      - ``make synth`` gives 26.7 ps from the state RAM's bank select to
        ``result_q``, under the longer aim that the scheduler's miss sets.
    * - Scheduler storage is large
-     - Each channel keeps its own store of cell fields (8 x ``FLOWS_PER_PORT`` x
-       105 bits a port) so that any channel head can be chosen at once, and the
-       next pointers are flip-flops with many write ports. Synthesis of the
-       default configuration is dominated by them.
+     - Each channel keeps its own store of tag, length and sequence (8 x
+       ``FLOWS_PER_PORT`` x 57 bits a port, beside one due store of
+       ``FLOWS_PER_PORT`` x 48 bits) so that any channel head can be chosen with
+       its fields at once, and the next pointers are flip-flops with 19 write
+       ports. Synthesis of the default configuration is dominated by them.
    * - The block is laid out unit by unit
      - The smallest configuration synthesizes to 345,592 cells, far past the
        40,000 cells of one layout, so each unit is laid out alone with the
@@ -94,11 +96,6 @@ Function
 
    * - Issue
      - Reason
-   * - A starvation timer can restart one cycle early
-     - A channel's offer drops for one cycle after a wheel-queue pop while the
-       next head is read, so a starving run that begins right after a choice
-       starts one cycle late. ``test_top_starvation`` fails on its two episodes
-       of this kind, with ``irq_o`` one cycle later than the specification gives.
    * - A ramp that takes over a flow at a profile apply starts from the wrong gap
      - A flow that ran on/off bursts and is switched to a ramp by an apply forms
        its first ramp cell as if its ramp gap were already ``max(G + STEP, B)``.

@@ -40,7 +40,8 @@ module jtg_sched
   localparam int unsigned SweepCycles = (FLOWS_PER_PORT > NumProfiles) ? FLOWS_PER_PORT : NumProfiles;
   localparam int unsigned SweepBits = $clog2(SweepCycles + 1);
   localparam int unsigned WheelLinks = 4;
-  localparam int unsigned LinkWrites = WheelLinks + 2 * NumChannels;
+  localparam int unsigned MoveLinks = HoldingEntries + 1;
+  localparam int unsigned LinkWrites = WheelLinks + NumChannels + MoveLinks;
   localparam int unsigned LinkReads = 2;
   localparam cycle_t StartCycle = cycle_t'(1) - cycle_t'(FLOWS_PER_PORT) - cycle_t'(StartDelayExtra);
   localparam logic [15:0] FlowBase = 16'(PORT * FLOWS_PER_PORT);
@@ -310,6 +311,7 @@ module jtg_sched
   // wheel
   logic [NumChannels-1:0] merge_valid;
   logic [NumChannels-1:0][FlowBits-1:0] merge_head;
+  logic [NumChannels-1:0][FlowBits-1:0] merge_second;
   logic [NumChannels-1:0][FlowBits-1:0] merge_tail;
   cycle_t merge_due;
   logic migrating;
@@ -328,6 +330,7 @@ module jtg_sched
       .place_due_i    (place_word.due),
       .merge_valid_o  (merge_valid),
       .merge_head_o   (merge_head),
+      .merge_second_o (merge_second),
       .merge_tail_o   (merge_tail),
       .merge_due_o    (merge_due),
       .link_write_o   (link_write[WheelLinks-1:0]),
@@ -338,10 +341,34 @@ module jtg_sched
       .migrating_o    (migrating)
   );
 
+  // due store, read by the refill of a queue's second
+  logic refill_any;
+  logic [FlowBits-1:0] refill_next;
+  cycle_t refill_due;
+
+  assign refill_next = link_read_next[0];
+
+  jtg_ram_1r1w #(
+      .DEPTH(FLOWS_PER_PORT),
+      .WIDTH(CycleBits)
+  ) u_due (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .read_i      (refill_any),
+      .read_addr_i (refill_next),
+      .read_data_o (refill_due),
+      .write_i     (place && !clear),
+      .write_addr_i(place_flow),
+      .write_data_i(place_word.due)
+  );
+
   // channel queues
   logic [NumChannels-1:0] move;
   logic [NumChannels-1:0][FlowBits-1:0] move_flow;
   cell_word_t [NumChannels-1:0] move_word;
+  logic [MoveLinks-1:0] move_item;
+  logic [MoveLinks-1:0][FlowBits-1:0] item_flow;
+  channel_t [MoveLinks-1:0] item_channel;
   logic [NumChannels-1:0] pop_wheel;
   logic [NumChannels-1:0] pop_late;
   logic [NumChannels-1:0] refill;
@@ -349,15 +376,14 @@ module jtg_sched
   logic [NumChannels-1:0] wheel_valid;
   logic [NumChannels-1:0][FlowBits-1:0] wheel_flow;
   cell_word_t [NumChannels-1:0] wheel_word;
-  logic [NumChannels-1:0] wheel_busy;
   logic [NumChannels-1:0] late_valid;
   logic [NumChannels-1:0][FlowBits-1:0] late_flow;
   cell_word_t [NumChannels-1:0] late_word;
-  logic [NumChannels-1:0] late_busy;
+  logic [NumChannels-1:0] late_link;
+  logic [NumChannels-1:0][FlowBits-1:0] late_tail;
 
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
     localparam int unsigned WheelLink = WheelLinks + channel;
-    localparam int unsigned LateLink = WheelLinks + NumChannels + channel;
 
     jtg_sched_queue #(
         .FLOWS_PER_PORT(FLOWS_PER_PORT)
@@ -367,6 +393,7 @@ module jtg_sched
         .clear_i          (clear),
         .merge_i          (merge_valid[channel]),
         .merge_head_i     (merge_head[channel]),
+        .merge_second_i   (merge_second[channel]),
         .merge_tail_i     (merge_tail[channel]),
         .merge_due_i      (merge_due),
         .move_i           (move[channel]),
@@ -376,28 +403,37 @@ module jtg_sched
         .pop_late_i       (pop_late[channel]),
         .store_i          (place && place_channel == channel_t'(channel)),
         .store_flow_i     (place_flow),
-        .store_word_i     (place_word),
+        .store_info_i     (place_word.info),
         .refill_o         (refill[channel]),
         .refill_flow_o    (refill_flow[channel]),
-        .refill_next_i    (link_read_next[0]),
+        .refill_next_i    (refill_next),
+        .refill_due_i     (refill_due),
         .wheel_valid_o    (wheel_valid[channel]),
         .wheel_flow_o     (wheel_flow[channel]),
         .wheel_word_o     (wheel_word[channel]),
-        .wheel_busy_o     (wheel_busy[channel]),
         .late_valid_o     (late_valid[channel]),
         .late_flow_o      (late_flow[channel]),
         .late_word_o      (late_word[channel]),
-        .late_busy_o      (late_busy[channel]),
         .link_wheel_o     (link_write[WheelLink]),
         .link_wheel_flow_o(link_flow[WheelLink]),
         .link_wheel_next_o(link_next[WheelLink]),
-        .link_late_o      (link_write[LateLink]),
-        .link_late_flow_o (link_flow[LateLink]),
-        .link_late_next_o (link_next[LateLink])
+        .late_link_o      (late_link[channel]),
+        .late_tail_o      (late_tail[channel])
     );
   end
 
+  // late links by holding entry, at most one mover a channel
+  for (genvar index = 0; index < MoveLinks; index++) begin : g_move_link
+    localparam int unsigned MoveLink = WheelLinks + NumChannels + index;
+
+    assign link_write[MoveLink] = move_item[index] && late_link[item_channel[index]];
+    assign link_flow[MoveLink]  = late_tail[item_channel[index]];
+    assign link_next[MoveLink]  = item_flow[index];
+  end
+
   // one channel refills at a time
+  assign refill_any = |refill;
+
   always_comb begin
     link_read_flow[0] = '0;
     for (int channel = 0; channel < NumChannels; channel++) begin
@@ -430,7 +466,7 @@ module jtg_sched
       .late_valid_i    (late_valid),
       .late_flow_i     (late_flow),
       .late_word_i     (late_word),
-      .late_busy_i     (late_busy),
+      .late_busy_i     (late_valid),
       .hold_i          (place_hold && !clear),
       .hold_flow_i     (place_flow),
       .hold_channel_i  (place_channel),
@@ -445,7 +481,10 @@ module jtg_sched
       .pop_late_o      (pop_late),
       .move_o          (move),
       .move_flow_o     (move_flow),
-      .move_word_o     (move_word)
+      .move_word_o     (move_word),
+      .move_item_o     (move_item),
+      .item_flow_o     (item_flow),
+      .item_channel_o  (item_channel)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -480,7 +519,7 @@ module jtg_sched
                     request_data[7*AxilDataBits-1:6*AxilDataBits+8],
                     request_data[5*AxilDataBits-1:4*AxilDataBits+8],
                     request_data[3*AxilDataBits-1:2*AxilDataBits+8], request_data[15:10], accept_i.flow[15:FlowBits], migrating,
-                    table_req_i.index[TableIndexBits-1:FlowBits], wheel_busy};
+                    table_req_i.index[TableIndexBits-1:FlowBits]};
 
   `JTG_ASSERT_STATIC(FlowsPowerOfTwo, FLOWS_PER_PORT == (1 << FlowBits))
   `JTG_ASSERT_STATIC(PortInRange, PORT < NUM_PORTS)
@@ -488,5 +527,11 @@ module jtg_sched
   `JTG_ASSERT(NoChoiceWhenQuiesced, quiesce_i |-> !consume_valid_o)
   `JTG_ASSERT(BuilderBusyAfterChoice, consume_valid_o |=> !desc_ready_i)
   `JTG_ASSERT_KNOWN(DescValidKnown, desc_valid_o)
+
+  // a refill reads a next pointer that no port writes in that cycle
+  for (genvar port = 0; port < LinkWrites; port++) begin : g_refill_link
+    `JTG_ASSERT(RefillReadsSettledLink,
+                refill_any |-> !(link_write[port] && link_flow[port] == link_read_flow[0]))
+  end
 
 endmodule

@@ -7,40 +7,44 @@ module jtg_sched_choice
     parameter int unsigned FLOWS_PER_PORT = 512,
     localparam int unsigned FlowBits = $clog2(FLOWS_PER_PORT)
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
-    input  logic                                       clear_i,
-    input  cycle_t                                     run_cycle_i,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        clear_i,
+    input  cycle_t                                      run_cycle_i,
     // a choice may be taken this cycle
-    input  logic                                       enable_i,
-    input  logic                                       ready_i,
-    input  logic       [NumChannels-1:0]               credit_ok_i,
+    input  logic                                        enable_i,
+    input  logic                                        ready_i,
+    input  logic       [ NumChannels-1:0]               credit_ok_i,
     // queue heads
-    input  logic       [NumChannels-1:0]               wheel_valid_i,
-    input  logic       [NumChannels-1:0][FlowBits-1:0] wheel_flow_i,
-    input  cell_word_t [NumChannels-1:0]               wheel_word_i,
-    input  logic       [NumChannels-1:0]               late_valid_i,
-    input  logic       [NumChannels-1:0][FlowBits-1:0] late_flow_i,
-    input  cell_word_t [NumChannels-1:0]               late_word_i,
-    input  logic       [NumChannels-1:0]               late_busy_i,
+    input  logic       [ NumChannels-1:0]               wheel_valid_i,
+    input  logic       [ NumChannels-1:0][FlowBits-1:0] wheel_flow_i,
+    input  cell_word_t [ NumChannels-1:0]               wheel_word_i,
+    input  logic       [ NumChannels-1:0]               late_valid_i,
+    input  logic       [ NumChannels-1:0][FlowBits-1:0] late_flow_i,
+    input  cell_word_t [ NumChannels-1:0]               late_word_i,
+    input  logic       [ NumChannels-1:0]               late_busy_i,
     // cell placed into the holding set this cycle
-    input  logic                                       hold_i,
-    input  logic       [   FlowBits-1:0]               hold_flow_i,
-    input  channel_t                                   hold_channel_i,
-    input  cell_word_t                                 hold_word_i,
+    input  logic                                        hold_i,
+    input  logic       [    FlowBits-1:0]               hold_flow_i,
+    input  channel_t                                    hold_channel_i,
+    input  cell_word_t                                  hold_word_i,
     // chosen cell, a transfer when ready
-    output logic                                       offer_valid_o,
-    output logic                                       choose_o,
-    output channel_t                                   choice_channel_o,
-    output logic       [   FlowBits-1:0]               choice_flow_o,
-    output cell_word_t                                 choice_word_o,
-    output logic       [NumChannels-1:0]               offer_o,
+    output logic                                        offer_valid_o,
+    output logic                                        choose_o,
+    output channel_t                                    choice_channel_o,
+    output logic       [    FlowBits-1:0]               choice_flow_o,
+    output cell_word_t                                  choice_word_o,
+    output logic       [ NumChannels-1:0]               offer_o,
     // queue updates
-    output logic       [NumChannels-1:0]               pop_wheel_o,
-    output logic       [NumChannels-1:0]               pop_late_o,
-    output logic       [NumChannels-1:0]               move_o,
-    output logic       [NumChannels-1:0][FlowBits-1:0] move_flow_o,
-    output cell_word_t [NumChannels-1:0]               move_word_o
+    output logic       [ NumChannels-1:0]               pop_wheel_o,
+    output logic       [ NumChannels-1:0]               pop_late_o,
+    output logic       [ NumChannels-1:0]               move_o,
+    output logic       [ NumChannels-1:0][FlowBits-1:0] move_flow_o,
+    output cell_word_t [ NumChannels-1:0]               move_word_o,
+    // movers by item, for the late links
+    output logic       [HoldingEntries:0]               move_item_o,
+    output logic       [HoldingEntries:0][FlowBits-1:0] item_flow_o,
+    output channel_t   [HoldingEntries:0]               item_channel_o
 );
 
   localparam int unsigned Items = HoldingEntries + 1;
@@ -106,6 +110,15 @@ module jtg_sched_choice
           mover[index] = 1'b0;
         end
       end
+    end
+  end
+
+  assign move_item_o = mover;
+
+  always_comb begin
+    for (int index = 0; index < Items; index++) begin
+      item_flow_o[index]    = item[index].flow;
+      item_channel_o[index] = item[index].channel;
     end
   end
 

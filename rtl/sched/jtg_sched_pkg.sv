@@ -27,6 +27,14 @@ package jtg_sched_pkg;
     cell_info_t info;
   } cell_word_t;
 
+  // cells in a queue, More also while the refill of the second is pending
+  typedef enum logic [1:0] {
+    QueueEmpty = 2'd0,
+    QueueOne   = 2'd1,
+    QueueTwo   = 2'd2,
+    QueueMore  = 2'd3
+  } queue_size_e;
+
   typedef enum logic [1:0] {
     RunIdle  = 2'd0,
     RunPlace = 2'd1,

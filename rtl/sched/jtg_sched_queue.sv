@@ -13,6 +13,7 @@ module jtg_sched_queue
     // slot list from the scanner
     input  logic                      merge_i,
     input  logic       [FlowBits-1:0] merge_head_i,
+    input  logic       [FlowBits-1:0] merge_second_i,
     input  logic       [FlowBits-1:0] merge_tail_i,
     input  cycle_t                    merge_due_i,
     // holding set cell moving to the late queue
@@ -22,219 +23,265 @@ module jtg_sched_queue
     // heads taken by the choice
     input  logic                      pop_wheel_i,
     input  logic                      pop_late_i,
-    // cell store of the flows of this channel
+    // cell fields of the flows of this channel
     input  logic                      store_i,
     input  logic       [FlowBits-1:0] store_flow_i,
-    input  cell_word_t                store_word_i,
-    // next pointer of a popped head, read in the following cycle
+    input  cell_info_t                store_info_i,
+    // refill of the second, next pointer in the pop cycle and due one cycle later
     output logic                      refill_o,
     output logic       [FlowBits-1:0] refill_flow_o,
     input  logic       [FlowBits-1:0] refill_next_i,
-    // heads, complete in the cycle they are shown
+    input  cycle_t                    refill_due_i,
+    // heads
     output logic                      wheel_valid_o,
     output logic       [FlowBits-1:0] wheel_flow_o,
     output cell_word_t                wheel_word_o,
-    output logic                      wheel_busy_o,
     output logic                      late_valid_o,
     output logic       [FlowBits-1:0] late_flow_o,
     output cell_word_t                late_word_o,
-    output logic                      late_busy_o,
-    // next pointer writes
+    // next pointer writes, the late ones made by holding entry
     output logic                      link_wheel_o,
     output logic       [FlowBits-1:0] link_wheel_flow_o,
     output logic       [FlowBits-1:0] link_wheel_next_o,
-    output logic                      link_late_o,
-    output logic       [FlowBits-1:0] link_late_flow_o,
-    output logic       [FlowBits-1:0] link_late_next_o
+    output logic                      late_link_o,
+    output logic       [FlowBits-1:0] late_tail_o
 );
 
   typedef struct packed {
-    logic                      busy;
-    logic                      refill;
-    logic                      due_known;
-    logic                      info_known;
+    logic                      valid;
     logic [FlowBits-1:0] flow;
-    logic [FlowBits-1:0]       tail;
-    cell_word_t                word;
+    cycle_t                    due;
+  } position_t;
+
+  typedef struct packed {
+    position_t           head;
+    position_t           second;
+    queue_size_e         size;
+    logic [FlowBits-1:0] tail;
+    logic                refill;
+    logic                known;
+    cell_info_t          info;
   } queue_t;
 
   queue_t wheel_q;
   queue_t wheel_d;
   queue_t late_q;
   queue_t late_d;
+  logic [FlowBits-1:0] refill_next_q;
 
-  // one store read a cycle: refills first, then a head missing its fields
-  logic store_read;
-  logic [FlowBits-1:0] store_read_flow;
-  logic store_read_late;
-  cell_word_t store_read_data;
-  logic store_data_q;
-  logic store_data_late_q;
-  logic refill_late;
-
-  assign refill_late = late_q.refill;
-  assign refill_o = wheel_q.refill || late_q.refill;
-  assign refill_flow_o = refill_late ? late_q.flow : wheel_q.flow;
-
-  always_comb begin
-    store_read      = 1'b0;
-    store_read_flow = refill_next_i;
-    store_read_late = refill_late;
-    if (refill_o) begin
-      store_read = 1'b1;
-    end else if (merge_i && !wheel_q.busy) begin
-      store_read      = 1'b1;
-      store_read_flow = merge_head_i;
-      store_read_late = 1'b0;
-    end else if (wheel_q.busy && !wheel_q.info_known && !(store_data_q && !store_data_late_q)) begin
-      store_read      = 1'b1;
-      store_read_flow = wheel_q.flow;
-      store_read_late = 1'b0;
-    end
-  end
-
-  jtg_ram_1r1w #(
-      .DEPTH(FLOWS_PER_PORT),
-      .WIDTH($bits(cell_word_t))
-  ) u_store (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .read_i      (store_read),
-      .read_addr_i (store_read_flow),
-      .read_data_o (store_read_data),
-      .write_i     (store_i),
-      .write_addr_i(store_flow_i),
-      .write_data_i(store_word_i)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      store_data_q      <= 1'b0;
-      store_data_late_q <= 1'b0;
-    end else begin
-      store_data_q      <= store_read && !clear_i;
-      store_data_late_q <= store_read_late;
-    end
-  end
-
-  // a head with the store data of this cycle folded in
-  function automatic queue_t complete(queue_t queue, logic arriving, cell_word_t data);
+  // pop of the head, with a refill of the second from three cells on
+  function automatic queue_t pop_head(queue_t queue);
     queue_t updated;
     updated = queue;
-    if (arriving) begin
-      if (!queue.due_known) updated.word.due = data.due;
-      updated.word.info  = data.info;
-      updated.due_known  = 1'b1;
-      updated.info_known = 1'b1;
+    updated.known = 1'b0;
+    updated.second.valid = 1'b0;
+    unique case (queue.size)
+      QueueOne: begin
+        updated.head.valid = 1'b0;
+        updated.size = QueueEmpty;
+      end
+      QueueTwo: begin
+        updated.head = queue.second;
+        updated.size = QueueOne;
+      end
+      default: begin
+        updated.head   = queue.second;
+        updated.refill = 1'b1;
+      end
+    endcase
+    return updated;
+  endfunction
+
+  // second loaded from the refill, two cells when it is the tail
+  function automatic queue_t load_second(queue_t queue, logic [FlowBits-1:0] flow, cycle_t due);
+    queue_t updated;
+    updated = queue;
+    if (queue.refill) begin
+      updated.refill = 1'b0;
+      updated.second = '{valid: 1'b1, flow : flow, due: due};
+      updated.size   = (flow == queue.tail) ? QueueTwo : QueueMore;
     end
     return updated;
   endfunction
 
+  // cell fields of a head, one store read a cycle
+  cell_info_t info_read_data;
+  logic info_read;
+  logic [FlowBits-1:0] info_read_flow;
+  logic info_read_late;
+  logic info_arrive_q;
+  logic info_late_q;
+
+  jtg_ram_1r1w #(
+      .DEPTH(FLOWS_PER_PORT),
+      .WIDTH($bits(cell_info_t))
+  ) u_store (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .read_i      (info_read),
+      .read_addr_i (info_read_flow),
+      .read_data_o (info_read_data),
+      .write_i     (store_i),
+      .write_addr_i(store_flow_i),
+      .write_data_i(store_info_i)
+  );
+
   queue_t wheel_now;
   queue_t late_now;
 
-  assign wheel_now = complete(wheel_q, store_data_q && !store_data_late_q, store_read_data);
-  assign late_now = complete(late_q, store_data_q && store_data_late_q, store_read_data);
-
-  assign wheel_valid_o = wheel_now.busy && !wheel_now.refill && wheel_now.info_known;
-  assign wheel_flow_o = wheel_now.flow;
-  assign wheel_word_o = wheel_now.word;
-  assign wheel_busy_o = wheel_q.busy;
-  assign late_valid_o = late_now.busy && !late_now.refill && late_now.info_known;
-  assign late_flow_o = late_now.flow;
-  assign late_word_o = late_now.word;
-  assign late_busy_o = late_q.busy;
-
-  // wheel queue
   always_comb begin
-    wheel_d = wheel_now;
-    if (wheel_q.refill) begin
-      wheel_d.refill     = 1'b0;
-      wheel_d.flow       = refill_next_i;
-      wheel_d.due_known  = 1'b0;
-      wheel_d.info_known = 1'b0;
+    wheel_now = load_second(wheel_q, refill_next_q, refill_due_i);
+    late_now  = load_second(late_q, refill_next_q, refill_due_i);
+    if (info_arrive_q && !info_late_q) begin
+      wheel_now.info  = info_read_data;
+      wheel_now.known = 1'b1;
     end
-    if (pop_wheel_i) begin
-      if (wheel_q.flow == wheel_q.tail) begin
-        wheel_d.busy = 1'b0;
-      end else begin
-        wheel_d.refill     = 1'b1;
-        wheel_d.due_known  = 1'b0;
-        wheel_d.info_known = 1'b0;
-      end
-    end
-    if (merge_i) begin
-      if (!wheel_d.busy) begin
-        wheel_d.busy       = 1'b1;
-        wheel_d.refill     = 1'b0;
-        wheel_d.flow       = merge_head_i;
-        wheel_d.word.due   = merge_due_i;
-        wheel_d.due_known  = 1'b1;
-        wheel_d.info_known = 1'b0;
-      end
-      wheel_d.tail = merge_tail_i;
+    if (info_arrive_q && info_late_q) begin
+      late_now.info  = info_read_data;
+      late_now.known = 1'b1;
     end
   end
 
-  assign link_wheel_o      = merge_i && wheel_q.busy;
-  assign link_wheel_flow_o = wheel_q.tail;
+  assign wheel_valid_o = wheel_now.head.valid;
+  assign wheel_flow_o  = wheel_now.head.flow;
+  assign wheel_word_o  = '{due: wheel_now.head.due, info: wheel_now.info};
+  assign late_valid_o  = late_now.head.valid;
+  assign late_flow_o   = late_now.head.flow;
+  assign late_word_o   = '{due: late_now.head.due, info: late_now.info};
+
+  // wheel queue, pop then merge
+  queue_t wheel_popped;
+  logic   merge_single;
+  logic   merge_pair;
+
+  assign merge_single = merge_head_i == merge_tail_i;
+  assign merge_pair   = merge_second_i == merge_tail_i;
+
+  always_comb begin
+    wheel_popped = pop_wheel_i ? pop_head(wheel_now) : wheel_now;
+    wheel_d = wheel_popped;
+    if (merge_i) begin
+      wheel_d.tail = merge_tail_i;
+      unique case (wheel_popped.size)
+        QueueEmpty: begin
+          wheel_d.head   = '{valid: 1'b1, flow : merge_head_i, due: merge_due_i};
+          wheel_d.second = '{valid: !merge_single, flow : merge_second_i, due: merge_due_i};
+          wheel_d.known  = 1'b0;
+          wheel_d.size   = merge_single ? QueueOne : (merge_pair ? QueueTwo : QueueMore);
+        end
+        QueueOne: begin
+          wheel_d.second = '{valid: 1'b1, flow : merge_head_i, due: merge_due_i};
+          wheel_d.size   = merge_single ? QueueTwo : QueueMore;
+        end
+        default: begin
+          wheel_d.size = QueueMore;
+        end
+      endcase
+    end
+  end
+
+  assign link_wheel_o      = merge_i && (wheel_popped.size == QueueTwo || wheel_popped.size == QueueMore);
+  assign link_wheel_flow_o = wheel_popped.tail;
   assign link_wheel_next_o = merge_head_i;
 
-  // late queue; a mover reaching an empty queue may be taken in the same cycle
+  // late queue, pop then move
+  // A mover that reaches an empty late queue may be taken in the same cycle.
+  queue_t late_popped;
+  logic   take_mover;
+  logic   late_move;
+
+  assign take_mover = pop_late_i && !late_now.head.valid;
+  assign late_move  = move_i && !take_mover;
+
   always_comb begin
-    late_d = late_now;
-    if (late_q.refill) begin
-      late_d.refill     = 1'b0;
-      late_d.flow       = refill_next_i;
-      late_d.due_known  = 1'b0;
-      late_d.info_known = 1'b0;
-    end
-    if (pop_late_i && late_q.busy) begin
-      if (late_q.flow == late_q.tail) begin
-        late_d.busy = 1'b0;
-      end else begin
-        late_d.refill     = 1'b1;
-        late_d.due_known  = 1'b0;
-        late_d.info_known = 1'b0;
-      end
-    end
-    if (move_i && !(pop_late_i && !late_q.busy)) begin
-      if (!late_d.busy) begin
-        late_d.busy       = 1'b1;
-        late_d.refill     = 1'b0;
-        late_d.flow       = move_flow_i;
-        late_d.word       = move_word_i;
-        late_d.due_known  = 1'b1;
-        late_d.info_known = 1'b1;
-      end
+    late_popped = (pop_late_i && !take_mover) ? pop_head(late_now) : late_now;
+    late_d = late_popped;
+    if (late_move) begin
       late_d.tail = move_flow_i;
+      unique case (late_popped.size)
+        QueueEmpty: begin
+          late_d.head  = '{valid: 1'b1, flow : move_flow_i, due: move_word_i.due};
+          late_d.info  = move_word_i.info;
+          late_d.known = 1'b1;
+          late_d.size  = QueueOne;
+        end
+        QueueOne: begin
+          late_d.second = '{valid: 1'b1, flow : move_flow_i, due: move_word_i.due};
+          late_d.size   = QueueTwo;
+        end
+        default: begin
+          late_d.size = QueueMore;
+        end
+      endcase
     end
   end
 
-  assign link_late_o      = move_i && late_q.busy;
-  assign link_late_flow_o = late_q.tail;
-  assign link_late_next_o = move_flow_i;
+  assign late_link_o = late_move && (late_popped.size == QueueTwo || late_popped.size == QueueMore);
+  assign late_tail_o = late_popped.tail;
+
+  // refill of the queue that pops a head with three or more cells
+  assign refill_o = (pop_wheel_i && wheel_now.size == QueueMore) ||
+                    (pop_late_i && !take_mover && late_now.size == QueueMore);
+  assign refill_flow_o = pop_late_i ? late_now.second.flow : wheel_now.second.flow;
+
+  // field read for the head of the next cycle, the late head first
+  always_comb begin
+    info_read      = 1'b0;
+    info_read_late = 1'b1;
+    info_read_flow = late_d.head.flow;
+    if (late_d.head.valid && !late_d.known) begin
+      info_read = 1'b1;
+    end else if (wheel_d.head.valid && !wheel_d.known) begin
+      info_read      = 1'b1;
+      info_read_late = 1'b0;
+      info_read_flow = wheel_d.head.flow;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wheel_q <= '0;
-      late_q  <= '0;
+      wheel_q       <= '0;
+      late_q        <= '0;
+      info_arrive_q <= 1'b0;
+      info_late_q   <= 1'b0;
     end else if (clear_i) begin
-      wheel_q.busy   <= 1'b0;
-      wheel_q.refill <= 1'b0;
-      late_q.busy    <= 1'b0;
-      late_q.refill  <= 1'b0;
+      wheel_q.head.valid   <= 1'b0;
+      wheel_q.second.valid <= 1'b0;
+      wheel_q.size         <= QueueEmpty;
+      wheel_q.refill       <= 1'b0;
+      late_q.head.valid    <= 1'b0;
+      late_q.second.valid  <= 1'b0;
+      late_q.size          <= QueueEmpty;
+      late_q.refill        <= 1'b0;
+      info_arrive_q        <= 1'b0;
     end else begin
-      wheel_q <= wheel_d;
-      late_q  <= late_d;
+      wheel_q       <= wheel_d;
+      late_q        <= late_d;
+      info_arrive_q <= info_read;
+      info_late_q   <= info_read_late;
     end
   end
 
-  // a popped head was complete, and a refill never meets another pop
-  `JTG_ASSERT(PopWheelComplete, pop_wheel_i |-> wheel_valid_o)
-  `JTG_ASSERT(PopLateComplete, pop_late_i |-> late_valid_o || (move_i && !late_q.busy))
+  always_ff @(posedge clk_i) begin
+    if (refill_o) begin
+      refill_next_q <= refill_next_i;
+    end
+  end
+
+  function automatic logic has_second(queue_size_e size, logic refill);
+    return size == QueueTwo || (size == QueueMore && !refill);
+  endfunction
+
+  // a popped head has its fields, and a pop never meets a pending refill
+  `JTG_ASSERT(PopWheelKnown, pop_wheel_i |-> wheel_now.head.valid && wheel_now.known)
+  `JTG_ASSERT(PopLateKnown, pop_late_i |-> (late_now.head.valid && late_now.known) || move_i)
+  `JTG_ASSERT(PopAfterRefill, (pop_wheel_i || pop_late_i) |-> !wheel_q.refill && !late_q.refill)
   `JTG_ASSERT(OneRefill, !(wheel_q.refill && late_q.refill))
-  `JTG_ASSERT(RefillHasStore, refill_o |-> store_read)
-  `JTG_ASSERT(StoreNotOverwritten, !(store_i && store_read && store_flow_i == store_read_flow))
+  `JTG_ASSERT(WheelSecondBySize, wheel_now.second.valid == has_second(wheel_now.size,
+                                                                      wheel_now.refill))
+  `JTG_ASSERT(LateSecondBySize, late_now.second.valid == has_second(late_now.size, late_now.refill))
+  `JTG_ASSERT(WheelHeadBySize, wheel_now.head.valid == (wheel_now.size != QueueEmpty))
+  `JTG_ASSERT(LateHeadBySize, late_now.head.valid == (late_now.size != QueueEmpty))
+  `JTG_ASSERT(StoreNotOverwritten, !(store_i && info_read && store_flow_i == info_read_flow))
 
 endmodule

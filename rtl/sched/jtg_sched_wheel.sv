@@ -21,6 +21,7 @@ module jtg_sched_wheel
     // slot lists handed to the wheel queues, registered
     output logic     [NumChannels-1:0]               merge_valid_o,
     output logic     [NumChannels-1:0][FlowBits-1:0] merge_head_o,
+    output logic     [NumChannels-1:0][FlowBits-1:0] merge_second_o,
     output logic     [NumChannels-1:0][FlowBits-1:0] merge_tail_o,
     output cycle_t                                   merge_due_o,
     // next pointer writes and the migration walk read
@@ -32,9 +33,11 @@ module jtg_sched_wheel
     output logic                                     migrating_o
 );
 
+  // second is meaningful once the list holds two cells
   typedef struct packed {
     logic                valid;
     logic [FlowBits-1:0] head;
+    logic [FlowBits-1:0] second;
     logic [FlowBits-1:0] tail;
   } slot_list_t;
 
@@ -152,6 +155,8 @@ module jtg_sched_wheel
     if (!word[channel].valid) begin
       updated[channel].valid = 1'b1;
       updated[channel].head  = flow;
+    end else if (word[channel].head == word[channel].tail) begin
+      updated[channel].second = flow;
     end
     updated[channel].tail = flow;
     return updated;
@@ -553,8 +558,9 @@ module jtg_sched_wheel
     scan_due_q   <= scan_slot;
     merge_due_o  <= scan_due_q;
     for (int channel = 0; channel < NumChannels; channel++) begin
-      merge_head_o[channel] <= scan_word[channel].head;
-      merge_tail_o[channel] <= scan_word[channel].tail;
+      merge_head_o[channel]   <= scan_word[channel].head;
+      merge_second_o[channel] <= scan_word[channel].second;
+      merge_tail_o[channel]   <= scan_word[channel].tail;
     end
   end
 

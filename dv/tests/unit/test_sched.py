@@ -266,3 +266,47 @@ async def test_reenable_after_drop(dut):
         assert len(later) >= 3, (flow, later)
     assert dut.drops_o.value.to_unsigned() == 2
     dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_merge_while_refill(dut):
+    """A slot list merges into a wheel queue of three cells in the cycle after its head is popped."""
+    bench = await setup(dut, {0: Profile(CONSTANT, 64, 4000 * ONE)})
+    for index in (4, 5, 6):
+        await bench.set_flow(Flow(index, channel=1, offset=100))
+    # slot 103 merges in cycle 99, while the second of the queue popped in 98 is refilled
+    await bench.set_flow(Flow(7, channel=1, offset=103))
+    await bench.start(full_credit())
+    await bench.run(200)
+    chosen = [(c, flow) for c, flow, _, _ in bench.model.choices if c < 120]
+    assert chosen == [(98, 4), (100, 5), (102, 6), (104, 7)], chosen
+    dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_late_pop_and_move(dut):
+    """A late queue of one cell is popped in the cycle another cell of its channel moves in."""
+    bench = await setup(dut, {0: Profile(CONSTANT, 64, 5 * ONE), 1: Profile(CONSTANT, 64, 4000 * ONE)})
+    await bench.set_flow(Flow(8, channel=3, profile=0, offset=100))
+    await bench.set_flow(Flow(9, channel=3, profile=0, offset=101))
+    # the choice of flow 10 in 102 keeps the cell due 105 in the late queue in 103
+    await bench.set_flow(Flow(10, channel=4, profile=1, offset=104))
+    await bench.start(full_credit())
+    await bench.run(200)
+    chosen = [(c, flow) for c, flow, _, _ in bench.model.choices if c < 107]
+    assert chosen == [(98, 8), (100, 9), (102, 10), (104, 8), (106, 9)], chosen
+    dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_last_pop_meets_merge(dut):
+    """The last cell of a wheel queue is popped in the cycle a two-cell slot list merges into it."""
+    bench = await setup(dut, {0: Profile(CONSTANT, 64, 4000 * ONE)})
+    await bench.set_flow(Flow(12, channel=2, offset=100))
+    for index in (13, 14):
+        await bench.set_flow(Flow(index, channel=2, offset=102))
+    await bench.start(full_credit())
+    await bench.run(200)
+    chosen = [(c, flow) for c, flow, _, _ in bench.model.choices if c < 110]
+    assert chosen == [(98, 12), (100, 13), (102, 14)], chosen
+    dut._log.info("checked %d choices", bench.checked)
