@@ -11,26 +11,31 @@ Flow scheduler
 
 This section is the reviewed pipeline that the scheduler is being rebuilt to.
 The RTL has its six-entry holding set, its due compares by the sign of the
-difference, its sequence give-back at run stop and the split formation. The
-formation reads its flop arrays with the committed flow in the commit cycle,
-forms the successor's due ``D_{j+1}`` there and registers it, and makes the two
-partial products of the random gap. Stages F1 and F2 are as in the Formation
-table, except that ``I_{j+2} = I + G`` is added in F2 from the registered gap,
-ahead of the ideal RAM write, so that F1 holds only the gap and delta adds, and
-an enabled flow's ``I_0`` is added in its formation slot rather than in ``w``. The
-enable bit sits beside the stale and linked bits, and both the stale and the
-enable bit of the commit are forwarded from a flow write in that cycle. The
-formation gives the successor's delta, paced flag and paced due as outputs for
-the order stage, and the cell-store write at the end of F1. The paced due is
-still formed from the builder's planned first-beat cycle, not from
-``free_beats_o``. The credit manager's ``credit_next_ok`` and the builder's
-two-part descriptor and ``free_beats_o`` are built as described below, and a
-register stage in the top delays today's tag, length and sequence by one cycle
-until the scheduler reads its cell store after the commit. The registered queue
-heads, the split choice and the single cell store are not built yet, so the
-queues still take each cell's fields at placement. Today's scheduler completes
-each queue head from its store's read data and chooses in the same cycle, which
-is the path that misses the clock (see the known issues).
+difference, its sequence give-back at run stop, the registered queue heads and
+the split formation. Every wheel queue and late queue keeps its head and second
+in flops with its size class, the second is refilled through one due store per
+port, the fine slot word carries each list's second, and the late-queue links
+are written by holding entry. The formation reads its flop arrays with the
+committed flow in the commit cycle, forms the successor's due ``D_{j+1}`` there
+and registers it, and makes the two partial products of the random gap. Stages
+F1 and F2 are as in the Formation table, except that ``I_{j+2} = I + G`` is
+added in F2 from the registered gap, ahead of the ideal RAM write, so that F1
+holds only the gap and delta adds, and an enabled flow's ``I_0`` is added in its
+formation slot rather than in ``w``. The enable bit sits beside the stale and
+linked bits, and both the stale and the enable bit of the commit are forwarded
+from a flow write in that cycle. The formation gives the successor's delta,
+paced flag and paced due as outputs for the order stage, and the cell-store
+write at the end of F1. The paced due is still formed from the builder's
+planned first-beat cycle, not from ``free_beats_o``. The credit manager's
+``credit_next_ok`` and the builder's two-part descriptor and ``free_beats_o``
+are built as described below, and a register stage in the top delays today's
+tag, length and sequence by one cycle until the scheduler reads its cell store
+after the commit.
+
+The split choice and the single cell store are not built. Each channel still
+keeps a store of tag, length and sequence, read when a cell becomes a queue
+head, and the choice among the heads is made in one cycle, which is the path
+that misses the clock (see the known issues).
 
 Every port has its own scheduler. It holds the port's wheel (coarse and fine
 slots), a wheel queue and a late queue for each of the eight channels, the

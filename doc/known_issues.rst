@@ -24,9 +24,9 @@ Timing and area
        synthesis estimate of the layout) with 188,245 cells before the holding
        set grew from four entries to six. The whole design gives -2,074.4 ps
        and -235 ps by the estimate (``make synth``). The formation is now split
-       as the design manual describes, but the registered queue heads, the
-       split choice and the single cell store are not built yet. With the split
-       formation one port's scheduler misses the clock by 1,534.3 ps with
+       and the queue heads are registered as the design manual describes, but
+       the split choice and the single cell store are not built. With the split
+       formation, before the queue heads were registered, one port's scheduler misses the clock by 1,534.3 ps with
        307,058 cells (``make synth-unit UNIT=jtg_sched``), on a path of 76
        levels from the placement register through the holding set and today's
        choice to the committed flow's profile number, the copy of ``B`` and the
@@ -55,10 +55,11 @@ Timing and area
      - ``make synth`` gives 26.7 ps from the state RAM's bank select to
        ``result_q``, under the longer aim that the scheduler's miss sets.
    * - Scheduler storage is large
-     - Each channel keeps its own store of cell fields (8 x ``FLOWS_PER_PORT`` x
-       105 bits a port) so that any channel head can be chosen at once, and the
-       next pointers are flip-flops with many write ports. Synthesis of the
-       default configuration is dominated by them.
+     - Each channel keeps its own store of tag, length and sequence (8 x
+       ``FLOWS_PER_PORT`` x 57 bits a port, beside one due store of
+       ``FLOWS_PER_PORT`` x 48 bits) so that any channel head can be chosen with
+       its fields at once, and the next pointers are flip-flops with 19 write
+       ports. Synthesis of the default configuration is dominated by them.
    * - The block is laid out unit by unit
      - The smallest configuration synthesizes to 345,592 cells, far past the
        40,000 cells of one layout, so each unit is laid out alone with the
@@ -103,11 +104,6 @@ Function
 
    * - Issue
      - Reason
-   * - A starvation timer can restart one cycle early
-     - A channel's offer drops for one cycle after a wheel-queue pop while the
-       next head is read, so a starving run that begins right after a choice
-       starts one cycle late. ``test_top_starvation`` fails on its two episodes
-       of this kind, with ``irq_o`` one cycle later than the specification gives.
    * - A flow enabled by a write during the run start sequence can be linked twice
      - A flow write that enables a flow is taken as an enable of an unlinked
        flow while the start sequencer has not yet reached that flow, and the
