@@ -13,53 +13,42 @@ Timing and area
 
    * - Issue
      - Reason or figure
-   * - 384 MHz not yet met by the flow scheduler
-     - The choice, the formation lookups (profile number and stale bit of the
-       chosen flow) and the 72-bit ideal-time add sit in single cycles. One
-       attempt flattened the choice compare. One port's scheduler alone misses
-       the clock by 2,077 ps with 209,554 cells by the timing report
-       (``make synth-sched``), on a path from the placement register through
-       the holding set, the choice and the chosen flow's profile number to the
-       profile RAM's read address. It missed by 1,933 ps (-484 ps by the
-       synthesis estimate of the layout) with 188,245 cells before the holding
-       set grew from four entries to six. The whole design gives -2,074.4 ps
-       and -235 ps by the estimate (``make synth``). The formation is now split
-       and the queue heads are registered as the design manual describes, but
-       the split choice and the single cell store are not built. With the split
-       formation, before the queue heads were registered, one port's scheduler misses the clock by 1,534.3 ps with
-       307,058 cells (``make synth-unit UNIT=jtg_sched``), on a path of 76
-       levels from the placement register through the holding set and today's
-       choice to the committed flow's profile number, the copy of ``B`` and the
-       random gap's partial products. Because that path relaxes the whole
-       clock, the paths inside the formation are not optimized to it. The
-       worst of them are ``I + G`` in F2 into the ideal RAM's write data
-       (-563.1 ps) and the profile RAM's read data through the ramp add of F1
-       (-450.7 ps) and through the delta adds into the flop arrays (-368.5 ps).
+   * - 384 MHz is not met by the flow scheduler
+     - Best figure -1,481.5 ps by the timing report and -512.3 ps by the
+       estimate, with 317,634 cells, for one port's scheduler alone (``make
+       synth-unit UNIT=jtg_sched``). The worst path runs from the run cycle
+       register through the eligibility compares of the queue heads and the
+       one-cycle choice to the formation's collision flag, and the estimate's
+       worst path ends at the unregistered consume output. Of the pipelined
+       scheduler of the design manual, the registered queue heads and the
+       split formation are built. The choice split over two cycles (order,
+       select and commit stages with registered outputs) and the single cell
+       store per port are not. Three attempts were made: a flattened choice
+       compare (-2,077.5 ps), the split formation (-1,534.3 ps) and the
+       registered queue heads on top of it (-1,481.5 ps).
    * - Builder and credit manager paths fail in the whole design
      - The scheduler's descriptor valid and consume outputs come from its
-       choice without a register, so the builder's staged-slot load and
-       free-cycle sum and the credit counters miss with them (worst -916.9 ps
-       and -788.1 ps, ``make synth``). Alone, both units meet by the estimate.
+       one-cycle choice without a register, so the builder's staged slot and
+       the credit counters miss with them (worst -1,483.6 ps and -1,425.9 ps,
+       ``make synth``). Alone, both units meet by the estimate. The split
+       choice registers these outputs and is not built.
    * - Builder stamp sum misses by the timing report at the unit's ports
-     - ``make synth-unit UNIT=jtg_builder`` gives -59.7 ps from ``time_ahead_i``
-       to ``stamp_time_q`` (+62.3 ps by the estimate) under the chip's 30 %
+     - ``make synth-unit UNIT=jtg_builder`` gives -93.3 ps from ``tx_corr_i``
+       to ``stamp_time_q`` (+3.9 ps by the estimate) under the chip's 30 %
        input budget. In the chip that input comes from flops of the time base.
-       The whole-design figures of the README were measured before the
-       builder's free-cycle tready select moved behind the flops.
-   * - Statistics sweep row misses by the timing report in the whole design
-     - ``make synth`` gave -99.1 ps from ``table_op_q`` to ``u_flow.sweep_row_q``
-       through an unbuffered fan-out, before the reserved slots were built, and
-       has not been run since. Alone the unit meets (193.2 ps and 19.4 ps by the
-       estimate, ``make synth-unit UNIT=jtg_stats``).
-   * - Checker margin in the whole design is small
-     - ``make synth`` gives 26.7 ps from the state RAM's bank select to
-       ``result_q``, under the longer aim that the scheduler's miss sets.
+   * - Checker and time base miss in the whole design
+     - ``make synth`` gives -192.3 ps in the checker (slow-path queue head to
+       the own-port queue) and -39.0 ps in the time base (``time_q`` to
+       ``cycle_ahead_q``), under the longer period that the scheduler's miss
+       makes the synthesis tool aim at. Alone both units meet (``make
+       synth-unit``).
    * - Scheduler storage is large
      - Each channel keeps its own store of tag, length and sequence (8 x
        ``FLOWS_PER_PORT`` x 57 bits a port, beside one due store of
-       ``FLOWS_PER_PORT`` x 48 bits) so that any channel head can be chosen with
-       its fields at once, and the next pointers are flip-flops with 19 write
-       ports. Synthesis of the default configuration is dominated by them.
+       ``FLOWS_PER_PORT`` x 48 bits) because today's one-cycle choice hands the
+       builder the fields of any channel head at once. The next pointers are
+       flip-flops with 19 write ports. The single cell store per port of the
+       design manual needs the split choice and is not built.
    * - The block is laid out unit by unit
      - The smallest configuration synthesizes to 345,592 cells, far past the
        40,000 cells of one layout, so each unit is laid out alone with the

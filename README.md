@@ -182,23 +182,22 @@ budgets of 30 % of the cycle each.
 
 | Unit | Cells | Macros | Area (um2) | Slack, timing report (ps) | Slack, estimate (ps) | Worst path of the timing report | Slack in the whole design, timing report (ps), by `make synth` | Measured by |
 |---|---|---|---|---|---|---|---|---|
-| `jtg_sched` | 209,554 | 162 | 70,823 | -2,077.5 | -452.6 | `u_form.f2_word_q` through the holding set and the choice to the profile RAM read address, 51 cells | -2,074.4 | `make synth-unit UNIT=jtg_sched` |
-| `jtg_builder` | 9,453 | 0 | 1,427 | -59.7 | 62.3 | input `time_ahead_i` to the stamp sum `stamp_time_q`, 38 cells | -916.9 | `make synth-unit UNIT=jtg_builder` |
-| `jtg_verifier` | 12,277 | 0 | 1,832 | 454.6 | 75.3 | `in_cell_q` to `crc_q` | 431.9 | `make synth-unit UNIT=jtg_verifier` |
-| `jtg_timebase` | 3,744 | 0 | 691 | 315.3 | 458.8 | input `arm_i` to an event's `low_reached_q` | 297.8 | `make synth-unit UNIT=jtg_timebase` |
-| `jtg_credit` | 23,024 | 0 | 2,966 | 302.1 | 474.7 | input `port_idle_i` to a port's `drain_q` | -788.1 | `make synth-unit UNIT=jtg_credit` |
-| `jtg_control` | 39,747 | 0 | 5,414 | 982.4 | 646.3 | input `stats_table_rsp_i` to the table read data | 1,003.4 | `make synth-unit UNIT=jtg_control` |
-| `jtg_checker` | 8,912 | 14 | 4,849 | 142.0 | 155.9 | slow-path queue head to itself | 26.7 | `make synth-unit UNIT=jtg_checker` |
-| `jtg_slowpath` | 42,431 | 0 | 6,146 | 126.7 | 128.0 | stage read pointer to `move_record_q` | 468.4 | `make synth-unit UNIT=jtg_slowpath` |
-| `jtg_stats` | 42,760 | 56 | 21,741 | 152.8 | 2.1 | `table_op_q` to a flow-counter macro read enable | -99.1 | `make synth-unit UNIT=jtg_stats` |
+| `jtg_sched` | 317,634 | 154 | 84,108 | -1,481.5 | -512.3 | `run_cycle_q` through the queue heads' eligibility compares and the one-cycle choice to the formation's collision flag, 48 cells | -2,177.9 | `make synth-unit UNIT=jtg_sched` |
+| `jtg_builder` | 9,337 | 0 | 1,420 | -93.3 | 3.9 | input `tx_corr_i` to the stamp sum `stamp_time_q`, 40 cells | -1,483.6 | `make synth-unit UNIT=jtg_builder` |
+| `jtg_verifier` | 12,277 | 0 | 1,832 | 454.6 | 75.3 | `in_cell_q` to `crc_q` | 146.8 | `make synth-unit UNIT=jtg_verifier` |
+| `jtg_timebase` | 3,744 | 0 | 691 | 315.3 | 458.8 | input `arm_i` to an event's `low_reached_q` | -39.0 | `make synth-unit UNIT=jtg_timebase` |
+| `jtg_credit` | 23,378 | 0 | 3,013 | 394.6 | 366.0 | `return_channel_q` to a port's `next_ok_q` | -1,425.9 | `make synth-unit UNIT=jtg_credit` |
+| `jtg_control` | 39,747 | 0 | 5,414 | 982.4 | 646.3 | input `stats_table_rsp_i` to the table read data | 4.0 | `make synth-unit UNIT=jtg_control` |
+| `jtg_checker` | 8,912 | 14 | 4,849 | 142.0 | 155.9 | slow-path queue head to itself | -192.3 | `make synth-unit UNIT=jtg_checker` |
+| `jtg_slowpath` | 42,431 | 0 | 6,146 | 126.7 | 128.0 | stage read pointer to `move_record_q` | 379.9 | `make synth-unit UNIT=jtg_slowpath` |
+| `jtg_stats` | 52,642 | 58 | 24,120 | 193.2 | 19.4 | input `rx_event_i` to a port counter's snapshot `snap_q` | 51.9 | `make synth-unit UNIT=jtg_stats` |
 
 The builder's miss in the timing report is on an input that flops of the
 time base drive in the chip, so its 30 % budget is a unit-level artefact, and
-the estimate meets it. The whole-design column and the table below were
-measured before the builder's tready select moved behind its flops, before the
-scheduler's holding set grew from four entries to six and before the statistics
-and sequence give-back changes. A later whole-design run was stopped when the
-machine ran out of memory, so it gives no figure.
+the estimate meets it. The unit rows of the scheduler, builder, credit manager
+and statistics were measured on this build. The other unit rows are from
+earlier builds in which those units were the same. The whole-design column is
+from one `make synth` of this build.
 
 The whole design is measured by `make synth`, which writes the worst path
 ending in each unit to `build/synth/summary.txt` and
@@ -207,12 +206,12 @@ ending in each unit to `build/synth/summary.txt` and
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Cells | 2,169,393, of which 277,807 flip-flops | `make synth` |
-| Macros | 1,856 (1,760 of 128x64, 96 of 64x64) | `make synth` |
-| Area | 803,481 um2 | `make synth` |
-| Worst slack, timing report | -2,074.4 ps, scheduler formation (`f2_word_q`) to the profile RAM read address | `make synth` |
-| Worst slack, estimate | -177.2 ps, inside the scheduler (the closing note of the synthesis log gives -235 ps) | `make synth` |
-| Failing endpoints outside the scheduler | builder (`staged_q`, `planned_free_q`, worst -916.9 ps) and credit manager (`count_q`, `ok_q`, `overflow_q`, worst -788.1 ps), all on paths that start in the scheduler and reach these units through its combinational descriptor and consume outputs | `make synth` |
+| Cells | 3,183,857, of which 529,463 flip-flops | `make synth` |
+| Macros | 1,808 | `make synth` |
+| Area | 940,929 um2 | `make synth` |
+| Worst slack, timing report | -2,177.9 ps, scheduler formation (`f2_flow_q`) through the choice to the random gap's partial product `f1_part_low_q` | `make synth` |
+| Worst slack, estimate | -786.6 ps, scheduler run cycle register to the partial product `f1_part_high_q` | `make synth` |
+| Failing endpoints outside the scheduler | builder (`staged_q`, worst -1,483.6 ps) and credit manager (`count_q`, worst -1,425.9 ps) on paths that start in the scheduler and reach these units through its combinational descriptor valid and consume outputs; checker (-192.3 ps) and time base (-39.0 ps) under the longer period that the scheduler's miss makes the tool aim at | `make synth` |
 
 Because the scheduler misses by far, the synthesis tool aims at a longer
 period for the whole design, and other paths can then miss as well. The
