@@ -202,8 +202,9 @@ the same way, and the last column names the test that covers it.
      - The enable bit joins the stale, linked and profile flop array, read with
        the stale bit in the commit cycle and forwarded from a write in that cycle.
        The successor and replacement flags are registered at the end of ``c``.
-     - not built yet (pipelined scheduler). Top level, passing on today's
-       scheduler: ``test_top_sched_hazards`` (``StaleCellsAndEnables``)
+     - The enable bit in flops and its forwarding are built, the select stage
+       that uses them is not. Top level: ``test_top_sched_hazards``
+       (``StaleCellsAndEnables``)
    * - P5
      - A cell due just above run cycle 2^47 is taken for one due at ``-2^47`` and
        leaves four cycles early, because dues were compared as signed whole
