@@ -1,7 +1,7 @@
 // The profile tables against a copy with a mutant, same inputs, reset in the
 // first cycle. The formation profile is compared in the cycle after a
 // formation read, the only cycle in which jtg_sched_form takes it, and the
-// table outputs in every cycle.
+// spread copy and the table outputs in every cycle.
 module jtg_sched_profile_equiv
   import jtg_pkg::*;
   import jtg_sched_pkg::*;
@@ -21,6 +21,8 @@ module jtg_sched_profile_equiv
 
   profile_t gold_form_profile;
   profile_t mutant_form_profile;
+  logic [GapIntBits-1:0] gold_form_spread;
+  logic [GapIntBits-1:0] mutant_form_spread;
   logic gold_table_done;
   logic mutant_table_done;
   logic gold_table_error;
@@ -28,6 +30,7 @@ module jtg_sched_profile_equiv
   profile_t gold_table_data;
   profile_t mutant_table_data;
   logic first_step_q = 1'b1;
+  logic spread_equal;
   logic read_q = 1'b0;
 
   always_ff @(posedge clk_i) begin
@@ -36,6 +39,9 @@ module jtg_sched_profile_equiv
   end
 
   always_comb if (first_step_q) assume (!rst_ni);
+
+  // the spread flops have no reset, so both copies start from the same content
+  always_comb if (first_step_q) assume (spread_equal);
 
   jtg_sched_profile u_gold (
       .clk_i,
@@ -46,6 +52,7 @@ module jtg_sched_profile_equiv
       .form_read_i,
       .form_index_i,
       .form_profile_o(gold_form_profile),
+      .form_spread_o (gold_form_spread),
       .table_i,
       .table_write_i,
       .table_index_i,
@@ -64,6 +71,7 @@ module jtg_sched_profile_equiv
       .form_read_i,
       .form_index_i,
       .form_profile_o(mutant_form_profile),
+      .form_spread_o (mutant_form_spread),
       .table_i,
       .table_write_i,
       .table_index_i,
@@ -103,7 +111,16 @@ module jtg_sched_profile_equiv
   // table state, for the induction
   logic state_equal;
 
-  assign state_equal = u_gold.loc_q == u_mutant.u_profile.loc_q &&
+  always_comb begin
+    spread_equal = 1'b1;
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int index = 0; index < NumProfiles; index++) begin
+        spread_equal &= u_gold.spread_q[bank][index] == u_mutant.u_profile.spread_q[bank][index];
+      end
+    end
+  end
+
+  assign state_equal = spread_equal && u_gold.loc_q == u_mutant.u_profile.loc_q &&
       u_gold.mirror_q == u_mutant.u_profile.mirror_q &&
       u_gold.pending_q == u_mutant.u_profile.pending_q &&
       (!u_gold.pending_q ||
@@ -114,6 +131,7 @@ module jtg_sched_profile_equiv
   always_comb begin
     assert (ram_inputs_equal);
     assert (state_equal);
+    assert (gold_form_spread == mutant_form_spread);
     assert (gold_table_done == mutant_table_done && gold_table_error == mutant_table_error &&
             gold_table_data == mutant_table_data);
     if (read_q) begin

@@ -13,6 +13,7 @@ module jtg_sched_profile_mutant
     input  logic                       form_read_i,
     input  logic     [ProfileBits-1:0] form_index_i,
     output profile_t                   form_profile_o,
+    output logic     [ GapIntBits-1:0] form_spread_o,
     input  logic                       table_i,
     input  logic                       table_write_i,
     input  logic     [  ProfileBits:0] table_index_i,
