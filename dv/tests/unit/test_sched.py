@@ -132,7 +132,11 @@ async def test_restart(dut):
 
 @cocotb.test()
 async def test_reconfigure(dut):
-    """Flows rewritten or disabled while their cells wait in a starved queue, and a flow enabled."""
+    """Flows rewritten or disabled while their cells wait in a starved queue, and a flow enabled.
+
+    The slip table of the rewritten flows is read at the end, so a write's clear of its counters
+    must happen once.
+    """
     bench = await setup(dut, {0: Profile(CONSTANT, 64, 400 * ONE + 77), 1: Profile(CONSTANT, 128, 100 * ONE),
                               2: Profile(CONSTANT, 64, 50 * ONE), 3: Profile(ON_OFF, 96, 30 * ONE, 500 * ONE, 0, 3)})
     for index in range(16):
@@ -156,6 +160,8 @@ async def test_reconfigure(dut):
     drops = dut.drops_o.value.to_unsigned()
     assert drops == 7, drops
     dut._log.info("checked %d choices", bench.checked)
+    await bench.stop()
+    await bench.check_slips([0, 1, 2, 3, 6, 7, 16, 30, 31])
 
 
 @cocotb.test()
