@@ -119,25 +119,6 @@ Verification
 
    * - Issue
      - Reason
-   * - CI takes about 35 minutes against the half-hour aim
-     - A whole ``.ci/run`` on eight cores took about 2,080 s: lint 165 s, the
-       simulator's tests 310 s, elaboration 6 s, formal 25 s, coverage (the
-       Verilator run of every first parameter set) 1,092 s and mutants 473 s.
-       In that run coverage started the eight-port build only when a worker
-       reached its case, after the two-port build and many of its cases.
-       Coverage now builds its designs beside its cases, the largest first,
-       and runs beside the simulator's tests, elaboration and formal, and the
-       mutants of the top-level tests start first. The CI run of this revision
-       has not been timed. Its one run on a clean clone was cut short in lint
-       after 34 minutes, on a machine that other jobs held at a load average
-       of 70 to 100 with its memory nearly full.
-   * - The coverage figures predate the late-merge test
-     - ``make coverage`` gave 99.9% of lines and 99.3% of branches with the
-       exclusions of ``dv/coverage_exclusions.txt``, and 22 of its 23 cover
-       points, before ``test_top_rx_late_merge`` was added. The missing point
-       is the late merge, which that test now reaches (its ``LATE_MERGE``
-       counter of bank 0 is nonzero), but ``make coverage`` has not been run
-       again since.
    * - Only one full-default test runs every window size
      - ``test_top_rx_misdelivery`` runs eight ports and 512 flows with ``WINDOW``
        32, 64 and 128. ``test_top_rx_snapshot`` runs the default configuration

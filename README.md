@@ -98,7 +98,10 @@ first (`COV_PREBUILD`). Its workers take the unit cases first, while those
 builds run, and then the top-level cases, each longest first by their time
 limits. The mutants start when coverage has ended, because its results are
 their baseline, and those of the top-level and long tests start first. Every
-check and every case of the serial run is kept.
+check and every case of the serial run is kept. On this eight-core machine a
+clean-clone CI run took 1,633 s: lint 156 s, the simulator's tests 359 s
+(119 cases), elaboration 21 s and formal 157 s, with coverage (38 cases)
+taking 1,082 s beside them, then mutants 389 s.
 
 Parameters are `NUM_PORTS` (2, 4, 8), `FLOWS_PER_PORT` (64 to 512) and `WINDOW`
 (32, 64, 128). The default is 8, 512 and 64.
@@ -163,8 +166,8 @@ refusal and the sequence give-back changes.
 | Eight ports, back-to-back 64-byte cells, one cell in eight misdelivered, no overrun, no unclassified cell | met on the default configuration, with aligned bursts | `make test` (`test_top_rx_misdelivery`) |
 | Every latency equal to the model's to the 2^-16 ns unit, including across a step | met | `make test` (`test_top_latency`, `test_top_rx_classes`) |
 | A cell lagging its due by more than 2^31 cycles is still ordered and sent correctly | the scheduler's due compares proved exact for any two run cycles less than 2^47 apart, across 2^47 and 2^48 | `make formal` (`jtg_sched_compare`) |
-| Line and branch coverage at least 90%, every cover point of the test plan hit | 99.9% of lines (2,723 of 2,726), 99.3% of branches (1,008 of 1,015), 22 of 23 cover points, measured before the late-merge test was added (see known issues) | `make coverage` in `.ci/run`, every case of its list |
-| RTL mutants killed by the named test | 26 of 30 killed, 2 proved equivalent (`verifier.01`, `sched.05`), 2 waived as equivalent, none open | `make mutants` in `.ci/run`, every row |
+| Line and branch coverage at least 90%, every cover point of the test plan hit | 99.9% of lines (2,883 of 2,886), 99.4% of branches (1,059 of 1,065), 23 of 23 cover points | `make coverage` in `.ci/run`, every case of its list |
+| RTL mutants killed by the named test | 27 of 30 killed, 2 proved equivalent (`verifier.01`, `sched.05`), 1 waived as equivalent (`sched.08`), none open | `make mutants` in `.ci/run`, every row |
 | Snapshot copy within 4,096 cycles | about 180 cycles (2 ports, 256 flows) and 250 cycles (default), worst 2,126 at full load on one flow in the unit test | `make test` (`test_top_rx_snapshot`, `test_stats`) |
 | 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | not met: the flow scheduler misses (see Synthesis below), every other unit meets by the synthesis estimate | `make synth`, `make synth-unit` |
 
