@@ -15,6 +15,8 @@ from .regmap import RegisterMap
 from .scoreboard import Scoreboard
 
 SETTLE_CYCLES = 200
+# cycles from BVALID of an ERR or ERR_MASK write to irq_o following it
+IRQ_LAG = 4
 
 
 def design_parameters(dut):
@@ -131,6 +133,14 @@ class JtgTest(uvm_test):
     @property
     def cycle(self):
         return self.bench.cycle
+
+    def err_bit(self, name):
+        return self.regs.map.mask("ERR", name)
+
+    async def irq_after(self, written):
+        """irq_o IRQ_LAG cycles after the BVALID cycle of a write."""
+        await self.bench.wait_cycle(written + IRQ_LAG + 1)
+        return written + IRQ_LAG in self.bench.irq_trace
 
     async def wait_init(self):
         await self.bench.wait_cycle(INIT_CYCLES + 8)

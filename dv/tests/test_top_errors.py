@@ -1,6 +1,6 @@
 import pyuvm
 
-from dv.env.jtg_env import JtgTest
+from dv.env.jtg_env import IRQ_LAG, JtgTest
 from dv.env.rx_support import BAD_LENGTH, FLIP_HEADER, FLIP_TRAILER, STALE, Injector
 from dv.model.emission import FlowConfig, Profile, cycles
 from dv.model.receive import (
@@ -15,8 +15,6 @@ TIMEOUT_S = 600
 
 ERR_BITS = ("CREDIT_OVERFLOW", "CREDIT_STARVED", "SLOW_OVERRUN", "LATE_MERGE", "SNAP_REFUSED", "SNAP_DONE", "TABLE",
             "HEADER", "FRAMING", "CRC", "STALE")
-# cycles from BVALID of an ERR or ERR_MASK write to irq_o following it
-IRQ_LAG = 4
 # cycles for a receive error to reach ERR, the bound on live counters
 COUNT_DELAY = 160
 OVERLOAD_CELLS = 160
@@ -29,9 +27,6 @@ class ErrorBitsAndInterrupt(JtgTest):
     CYCLE_LIMIT = 20_000
     SEED = 23
 
-    def bit(self, name):
-        return self.regs.map.mask("ERR", name)
-
     def irq_low_since(self, cycle):
         return not [when for when in self.bench.irq_trace if when >= cycle]
 
@@ -40,7 +35,7 @@ class ErrorBitsAndInterrupt(JtgTest):
         regs = self.regs
         board = self.scoreboard
         err = await regs.read("ERR")
-        want = before | self.bit(name)
+        want = before | self.err_bit(name)
         board.expect(err == want, f"ERR {err:#x} after {cause}, expected {want:#x} (ERR.{name} added)")
         board.expect(await regs.read("IRQ_STATUS") == 0, f"IRQ_STATUS nonzero with ERR_MASK 0 after {cause}")
         board.expect(not self.bench.irq_trace, f"irq_o high in cycle {self.bench.irq_trace[:1]} with ERR_MASK 0")
@@ -95,8 +90,8 @@ class ErrorBitsAndInterrupt(JtgTest):
         await regs.wait_status_set("SNAP_BUSY", limit=100)
         await regs.wait_status_clear("SNAP_BUSY", limit=5000)
         err = await self.raised("SNAP_DONE", err, "a snapshot")
-        await regs.write("ERR", self.bit("SNAP_DONE"))
-        err &= ~self.bit("SNAP_DONE")
+        await regs.write("ERR", self.err_bit("SNAP_DONE"))
+        err &= ~self.err_bit("SNAP_DONE")
         board.expect(await regs.read("ERR") == err, "ERR.SNAP_DONE not cleared alone")
         await regs.control("ARM_SNAPSHOT")
         await regs.wait_status_set("SNAP_BUSY", limit=100)
@@ -127,43 +122,38 @@ class ErrorBitsAndInterrupt(JtgTest):
             for sender in range(env.num_ports):
                 self.injector.cell(sender, start + 2 * number, 11 + sender, number, 64)
         await bench.wait_cycle(start + 2 * OVERLOAD_CELLS + COUNT_DELAY)
-        late = self.bit("SLOW_OVERRUN") | self.bit("LATE_MERGE")
+        late = self.err_bit("SLOW_OVERRUN") | self.err_bit("LATE_MERGE")
         after = await regs.read("ERR")
         board.expect(after & ~late == err, f"ERR {after:#x} after the overload, {err:#x} before")
         overruns = sum([await self.port_counter(bank, OVERRUN) for bank in range(env.num_ports)])
         merges = sum([await self.port_counter(bank, LATE_MERGE) for bank in range(env.num_ports)])
         board.notes.append(f"overload: ERR {after:#x}, {overruns} overruns, {merges} late merges")
-        board.expect(bool(after & self.bit("SLOW_OVERRUN")) == bool(overruns),
-                     f"ERR.SLOW_OVERRUN {bool(after & self.bit('SLOW_OVERRUN'))} with {overruns} overruns counted")
-        board.expect(bool(after & self.bit("LATE_MERGE")) == bool(merges),
-                     f"ERR.LATE_MERGE {bool(after & self.bit('LATE_MERGE'))} with {merges} late merges counted")
+        board.expect(bool(after & self.err_bit("SLOW_OVERRUN")) == bool(overruns),
+                     f"ERR.SLOW_OVERRUN {bool(after & self.err_bit('SLOW_OVERRUN'))} with {overruns} overruns counted")
+        board.expect(bool(after & self.err_bit("LATE_MERGE")) == bool(merges),
+                     f"ERR.LATE_MERGE {bool(after & self.err_bit('LATE_MERGE'))} with {merges} late merges counted")
         err = after
         board.expect(not bench.irq_trace, "irq_o high with ERR_MASK 0")
 
         await self.mask_and_clear(err)
 
-    async def irq_after(self, written):
-        """irq_o IRQ_LAG cycles after the BVALID cycle of a write."""
-        await self.bench.wait_cycle(written + IRQ_LAG + 1)
-        return written + IRQ_LAG in self.bench.irq_trace
-
     async def mask_and_clear(self, err):
         """Each raised bit alone into irq_o, then every bit cleared in turn with the whole mask set."""
         regs = self.regs
         board = self.scoreboard
-        raised = [name for name in ERR_BITS if err & self.bit(name)]
+        raised = [name for name in ERR_BITS if err & self.err_bit(name)]
         board.notes.append(f"ERR bits raised: {raised}")
 
         # a zero write and a one to a clear bit change nothing
         await regs.write("ERR", 0)
         board.expect(await regs.read("ERR") == err, "ERR changed by writing 0")
         for name in ERR_BITS:
-            if not err & self.bit(name):
-                await regs.write("ERR", self.bit(name))
+            if not err & self.err_bit(name):
+                await regs.write("ERR", self.err_bit(name))
         board.expect(await regs.read("ERR") == err, "ERR changed by writing 1 to clear bits")
 
         for name in raised:
-            bit = self.bit(name)
+            bit = self.err_bit(name)
             written = await regs.write("ERR_MASK", bit)
             board.expect(await self.irq_after(written), f"irq_o low with ERR.{name} set and masked in")
             board.expect(await regs.read("IRQ_STATUS") == bit, f"IRQ_STATUS with ERR_MASK {name}")
@@ -178,7 +168,7 @@ class ErrorBitsAndInterrupt(JtgTest):
         written = await regs.write("ERR_MASK", 0x7FF)
         remaining = err
         for name in raised:
-            bit = self.bit(name)
+            bit = self.err_bit(name)
             board.expect(await self.irq_after(written), f"irq_o low before clearing {name}, ERR {remaining:#x}")
             written = await regs.write("ERR", bit)
             remaining &= ~bit

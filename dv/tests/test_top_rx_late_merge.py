@@ -1,6 +1,6 @@
 import pyuvm
 
-from dv.env.jtg_env import JtgTest
+from dv.env.jtg_env import IRQ_LAG, JtgTest
 from dv.env.rx_support import RECEIVE_ERRORS, Injector, echo_credits, read_port_counters
 from dv.model.receive import (
     CRC_ERROR, FRAMING_ERROR, HEADER_ERROR, LATE_MERGE, MISDELIVERED, OVERRUN, RX_BEYOND, RX_CELLS,
@@ -14,8 +14,6 @@ CELL_CYCLES = 2
 TRAFFIC_CYCLES = 800
 OWN_FLOWS = 4
 ARRIVAL_COUNTERS = (HEADER_ERROR, FRAMING_ERROR, CRC_ERROR, STALE_EPOCH, MISDELIVERED, RX_CELLS)
-# cycles from BVALID of an ERR or ERR_MASK write to irq_o following it
-IRQ_LAG = 4
 
 
 @pyuvm.test()
@@ -24,9 +22,6 @@ class LateMergeAtBankZero(JtgTest):
 
     CYCLE_LIMIT = 20_000
     SEED = 73
-
-    def bit(self, name):
-        return self.regs.map.mask("ERR", name)
 
     def plan(self, injector, start):
         """Port 0 alternates own cells and misdelivered ones, the other ports misdeliver every cell.
@@ -94,22 +89,17 @@ class LateMergeAtBankZero(JtgTest):
         board.expect(not any(merges[1:]), f"late merges at banks without own traffic: {merges}")
 
         err = await self.regs.read("ERR")
-        receive = sum(self.bit(name) for name in RECEIVE_ERRORS)
-        want = (analyzer.errors & receive) | self.bit("SLOW_OVERRUN") | self.bit("LATE_MERGE")
+        receive = sum(self.err_bit(name) for name in RECEIVE_ERRORS)
+        want = (analyzer.errors & receive) | self.err_bit("SLOW_OVERRUN") | self.err_bit("LATE_MERGE")
         board.expect(err == want, f"ERR {err:#x}, expected {want:#x}")
         board.expect(not self.bench.irq_trace, f"irq_o high in cycle {self.bench.irq_trace[:1]} with ERR_MASK 0")
         return err
 
-    async def irq_after(self, written):
-        """irq_o IRQ_LAG cycles after the BVALID cycle of a write."""
-        await self.bench.wait_cycle(written + IRQ_LAG + 1)
-        return written + IRQ_LAG in self.bench.irq_trace
-
     async def mask_and_clear(self, err):
         regs = self.regs
         board = self.scoreboard
-        late = self.bit("LATE_MERGE")
-        overrun = self.bit("SLOW_OVERRUN")
+        late = self.err_bit("LATE_MERGE")
+        overrun = self.err_bit("SLOW_OVERRUN")
 
         # the late-merge bit alone into irq_o, and masked out again
         written = await regs.write("ERR_MASK", late)
