@@ -335,7 +335,8 @@ the profile table active in that cycle and the flow's profile state.
    * - on/off bursts
      - 1
      - ``A`` after the first ``N - 1`` cells of each burst of ``N``, then ``B``
-       (``N = 0`` counts as 1)
+       (``N = 0`` counts as 1). A cell whose burst position is ``N - 1`` or more
+       takes ``B``, and the next cell starts a new burst at position 0
    * - linear ramp
      - 2
      - ``G_0 = A``, then ``G_{k+1} = min(G_k + STEP, B)`` for ``STEP >= 0`` and
@@ -352,7 +353,9 @@ the profile table active in that cycle and the flow's profile state.
        of cell ``k``
 
 The profile state (burst position, ramp gap, xorshift state) starts from the seed
-and ``A`` when the flow is placed at run start and when its entry is written. The
+and ``A`` when the flow is placed at run start and when its entry is written, and
+is kept otherwise, also while an apply gives the flow a profile of another kind.
+A flow that returns to bursts therefore carries on from its burst position. The
 xorshift state is advanced before it is used, so the first cell's gap uses the
 seed advanced once. A ramp also starts over when the flow's previous cell was
 formed under another kind: its first gap is then the ``A`` of the ramp profile
@@ -418,7 +421,17 @@ that has no cell in the scheduler places a first cell with
 ``I_0 = w + 2 + start offset``, where ``w`` is the cycle the write is performed. It is
 placed in cycle ``w + 3``, or ``w + 4`` when a cell was chosen or dropped in cycle
 ``w + 1``.
-Formations after cycle ``w`` use the new entry.
+Formations after cycle ``w`` use the new entry. A cell formed in cycle ``w`` itself
+was formed from the old entry, so it is dropped as well when it reaches the
+choice.
+
+While the run start places flows, flow ``f`` of a port (its index within the port)
+is placed from its entry as it stands after the writes performed up to cycle
+``n + 2 + f``, where ``n`` is the cycle the start fires. A write performed later
+acts as a write during the run. It makes the placed cell stale, or, for a flow
+that was disabled when it was reached, places a first cell with
+``I_0 = w + 2 + start offset`` in run cycles, once the start has placed its last
+flow.
 
 Transmit timestamp
 ~~~~~~~~~~~~~~~~~~

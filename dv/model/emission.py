@@ -178,8 +178,9 @@ def next_gap(state: FlowState, profile: Profile) -> int:
         state.ramp_restart = True
     if kind == KIND_ON_OFF:
         burst = profile.burst or 1
-        gap = profile.a if state.burst_position < burst - 1 else profile.b
-        state.burst_position = (state.burst_position + 1) % burst
+        first = state.burst_position < burst - 1
+        gap = profile.a if first else profile.b
+        state.burst_position = state.burst_position + 1 if first else 0
         return gap & GAP_MAX
     if kind == KIND_RAMP:
         gap = profile.a & GAP_MAX if state.ramp_restart else state.ramp_gap
