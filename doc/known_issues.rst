@@ -59,17 +59,18 @@ Timing and area
        due-time compares and the choice to the address of the profile
        register file (``u_sched.u_profile``), at the slow corner.
    * - ``jtg_sched_choice`` misses 384 MHz in layout
-     - Best figure -380.6 ps of setup slack at the slow corner (``make pnr
-       PNR_UNIT=jtg_sched_choice``), from ``run_cycle_i`` to ``choice_word_o``
-       through about 35 cells: the compares of each channel head's due cycle
-       against the run cycle and the choice among the heads, in one cycle.
-       Layout timing repair takes it from -516 ps to -381 ps. The fast corner
-       and hold are met, and the router leaves no fault. A second layout that
-       lets timing repair use low-threshold cells (``make pnr
-       PNR_UNIT=jtg_sched_choice PNR_FLOW_ARGS='ASAP7_USE_VT="RVT LVT"'``)
-       met both corners with 9.7 ps of setup slack, at 3,626 um2 against 3,557,
-       but it is not the configuration of record, and its netlist was not
-       checked for equivalence (the check reads the RVT libraries only).
+     - Best figure -572.3 ps of setup slack at the slow corner on the RTL of
+       09f3c36, with the six-entry holding set (``make pnr
+       PNR_UNIT=jtg_sched_choice``). The worst path runs from ``hold_word_i``
+       to ``choice_word_o`` through 45 cells: the due compares of the cell
+       placed into the holding set this cycle, the holding set's movers and
+       the choice among the channel offers, in one cycle. Synthesis of the unit
+       gives -821.5 ps, and layout timing repair takes it to -572.3 ps. The
+       fast corner and hold are met, the router leaves no fault and the routed
+       netlist is proved equal to the RTL. On the earlier four-entry holding
+       set (80986f0) the figure was -380.6 ps, and a layout that let timing
+       repair use low-threshold cells met both corners there. That setting is
+       not the configuration of record and was not repeated.
    * - ``jtg_sched_wheel`` does not route clean
      - The first layout left 3,327 router DRC violations, 3,135 of them on
        M4 beside the columns of its 40 register-file macros, and the

@@ -123,30 +123,36 @@ parts. `make pnr` fails unless every net is routed, the router leaves no DRC
 violation and no setup or hold slack is negative at either corner.
 `scripts/pnr_report.py` reads the figures from the flow's reports.
 
-| Unit | Cells | Area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted | Routed netlist equal to RTL |
-|---|---|---|---|---|---|---|---|---|---|
-| `jtg_builder` | 11,456 | 1,591 | 331.9 | 38.6 | 978.7 | 12.2 | 0 | 0 | proved |
-| `jtg_verifier` | 14,391 | 2,048 | 809.0 | 32.0 | 1,011.7 | 11.7 | 0 | 0 | proved |
-| `jtg_checker` | 26,621 | 5,125 | 737.2 | 26.1 | 1,545.5 | 29.1 | 0 | 0 | proved |
-| `jtg_slowpath` | 11,633 | 1,667 | 1,228.6 | 41.6 | 1,554.3 | 9.8 | 0 | 0 | proved |
-| `jtg_stats` | 51,261 | 15,080 | 379.1 | 44.8 | 981.4 | 19.8 | 0 | 0 | proved |
-| `jtg_control` | 22,605 | 2,886 | 1,393.7 | 44.7 | 1,594.7 | 31.8 | 0 | 0 | proved |
-| `jtg_credit` | 7,164 | 866 | 986.5 | 46.5 | 1,015.4 | 14.8 | 0 | 0 | proved |
-| `jtg_timebase` | 6,128 | 888 | 669.1 | 55.0 | 1,307.4 | 12.4 | 0 | 0 | proved |
-| `jtg_sched_form` | 11,485 | 2,901 | 263.2 | 28.3 | 665.2 | 19.3 | 0 | 0 | proved |
-| `jtg_sched_profile` | 2,704 | 1,730 | 1,042.6 | 70.4 | 1,434.0 | 17.9 | 0 | 0 | proved |
-| `jtg_sched_slip` | 1,572 | 648 | 501.2 | 73.4 | 1,429.5 | 16.8 | 0 | 0 | proved |
-| `jtg_sched_queue` | 2,109 | 733 | 949.1 | 29.2 | 998.7 | 16.2 | 0 | 0 | proved |
-| `jtg_sched_links` | 10,459 | 1,193 | 585.4 | 116.8 | 820.9 | 39.5 | 0 | 0 | proved |
-| `jtg_sched_choice` | 30,890 | 3,557 | **-380.6** | 54.7 | 342.2 | 34.8 | 0 | 0 | proved |
-| `jtg_sched_wheel` | | | | | | | **3,327** | 0 | not run |
+| Unit | Cells | Area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted | Routed netlist equal to RTL | RTL revision |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `jtg_builder` | 11,396 | 1,597 | 194.8 | 33.5 | 895.6 | 10.7 | 0 | 0 | proved | 09f3c36 |
+| `jtg_verifier` | 14,391 | 2,048 | 809.0 | 32.0 | 1,011.7 | 11.7 | 0 | 0 | proved | 09f3c36 |
+| `jtg_checker` | 26,621 | 5,125 | 737.2 | 26.1 | 1,545.5 | 29.1 | 0 | 0 | proved | 80986f0 |
+| `jtg_slowpath` | 11,633 | 1,667 | 1,228.6 | 41.6 | 1,554.3 | 9.8 | 0 | 0 | proved | 80986f0 |
+| `jtg_stats` | 51,261 | 15,080 | 379.1 | 44.8 | 981.4 | 19.8 | 0 | 0 | proved | 80986f0 |
+| `jtg_control` | 22,605 | 2,886 | 1,393.7 | 44.7 | 1,594.7 | 31.8 | 0 | 0 | proved | 09f3c36 |
+| `jtg_credit` | 7,398 | 886 | 975.6 | 49.1 | 1,014.4 | 10.8 | 0 | 0 | proved | 09f3c36 |
+| `jtg_timebase` | 6,128 | 888 | 669.1 | 55.0 | 1,307.4 | 12.4 | 0 | 0 | proved | 09f3c36 |
+| `jtg_sched_form` | 11,485 | 2,901 | 263.2 | 28.3 | 665.2 | 19.3 | 0 | 0 | proved | 80986f0 |
+| `jtg_sched_profile` | 10,702 | 2,889 | 403.6 | 44.8 | 727.8 | 39.1 | 0 | 0 | proved | 09f3c36 |
+| `jtg_sched_slip` | 1,572 | 648 | 501.2 | 73.4 | 1,429.5 | 16.8 | 0 | 0 | proved | 09f3c36 |
+| `jtg_sched_queue` | 16,318 | 2,380 | 809.6 | 28.6 | 931.5 | 16.1 | 0 | 0 | proved | 09f3c36 |
+| `jtg_sched_links` | 10,230 | 1,169 | 588.3 | 128.2 | 819.9 | 49.0 | 0 | 0 | proved | 09f3c36 |
+| `jtg_sched_choice` | 61,159 | 6,735 | **-572.3** | 45.8 | 238.2 | 35.9 | 0 | 0 | proved | 09f3c36 |
+| `jtg_sched_wheel` | | | | | | | **3,327** | 0 | not run | 80986f0 |
 
 The wheel's layout does not close, so the flow gives no timing for it.
 Cells exclude fill and tap cells. The cell counts are those after layout,
 with the clock tree and the repair buffers. Each row is measured by
-`make pnr PNR_UNIT=unit` and `make pnr-equiv PNR_UNIT=unit`. A path that runs
-through logic on both sides of a unit boundary is timed in full only by
-synthesis of the top (see the known issues).
+`make pnr PNR_UNIT=unit` and `make pnr-equiv PNR_UNIT=unit` on the RTL of the
+commit in its last column. Rows at 80986f0 were laid out before the scheduler
+rework (registered queue heads, split formation, six-entry holding set) and
+the later checker bank and statistics changes, and have not been measured on
+the current RTL. The random gap logic (`jtg_sched_gap`) has no register of
+its own and is instantiated in the formation, so it is laid out as part of
+`jtg_sched_form`, between the formation's registers, and has no row. A path
+that runs through logic on both sides of a unit boundary is timed in full
+only by synthesis of the top (see the known issues).
 
 The synthesis netlist of the whole top at the smallest configuration is run
 by `make netlist-test` in the simulator, in four states from X, with the PDK's
