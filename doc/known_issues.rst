@@ -72,16 +72,18 @@ Timing and area
        repair use low-threshold cells met both corners there. That setting is
        not the configuration of record and was not repeated.
    * - ``jtg_sched_wheel`` does not route clean
-     - The first layout left 3,327 router DRC violations, 3,135 of them on
-       M4 beside the columns of its 40 register-file macros, and the
-       extraction of the final report refused the layout (``make pnr
-       PNR_UNIT=jtg_sched_wheel``). Global routing had found no overflow.
-       A second layout with a 6 um macro halo and the core filled to 30 %
-       was worse, with 5,485 violations after four rounds, so those settings
-       were taken back out of ``syn/config.mk``. The best figure is the first
-       one. The
-       faults gather in vertical bands beside the macros, where the wheel's
-       wide buses reach their pins.
+     - The layout on the RTL of 09f3c36 (``make pnr
+       PNR_UNIT=jtg_sched_wheel``) left 5,443 router DRC violations after the
+       router's eight rounds, 5,118 of them on M4, mostly metal spacing,
+       end-of-line rules and shorts. Every fault lies over one of its 56
+       register-file macros or within 2 um of one. The extraction of the final report then refused the layout, so
+       it gives no timing. Global routing left 86 gcell edges over capacity,
+       80 of them on M6. The routed netlist is proved equal to the RTL (``make
+       pnr-equiv PNR_UNIT=jtg_sched_wheel``). On the earlier wheel of 80986f0,
+       with 40 macros, the first layout left 3,327 violations, and a second
+       layout with a 6 um macro halo and the core filled to 30 % was worse,
+       with 5,485 violations after four rounds, so those settings were taken
+       back out of ``syn/config.mk``.
    * - Builder ``idle_o`` is not a flop output
      - It depends on ``tx_tready_i`` through one gate so that a resynchronization
        leaves phase ``STOP`` in the accept cycle of the last beat.

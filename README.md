@@ -139,9 +139,10 @@ violation and no setup or hold slack is negative at either corner.
 | `jtg_sched_queue` | 16,318 | 2,380 | 809.6 | 28.6 | 931.5 | 16.1 | 0 | 0 | proved | 09f3c36 |
 | `jtg_sched_links` | 10,230 | 1,169 | 588.3 | 128.2 | 819.9 | 49.0 | 0 | 0 | proved | 09f3c36 |
 | `jtg_sched_choice` | 61,159 | 6,735 | **-572.3** | 45.8 | 238.2 | 35.9 | 0 | 0 | proved | 09f3c36 |
-| `jtg_sched_wheel` | | | | | | | **3,327** | 0 | not run | 80986f0 |
+| `jtg_sched_wheel` | | | | | | | **5,443** | | proved | 09f3c36 |
 
-The wheel's layout does not close, so the flow gives no timing for it.
+The wheel's layout does not close, and the extraction of the final report
+refuses it, so the flow gives no timing or unrouted count for it.
 Cells exclude fill and tap cells. The cell counts are those after layout,
 with the clock tree and the repair buffers. Each row is measured by
 `make pnr PNR_UNIT=unit` and `make pnr-equiv PNR_UNIT=unit` on the RTL of the
