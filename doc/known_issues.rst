@@ -50,14 +50,16 @@ Timing and area
        flip-flops with 19 write ports. The single cell store per port of the
        design manual needs the split choice and is not built.
    * - The block is laid out unit by unit
-     - The smallest configuration synthesizes to 345,592 cells, far past the
-       40,000 cells of one layout, so each unit is laid out alone with the
-       top's port budget at its ports. A path through logic on both sides of
-       a unit boundary is timed in full only by synthesis of the top, where
-       the worst slack at the smallest configuration is -836 ps: from the
-       scheduler's run cycle register (``u_sched.run_cycle_q``) through the
-       due-time compares and the choice to the address of the profile
-       register file (``u_sched.u_profile``), at the slow corner.
+     - The smallest configuration synthesizes to 702,814 cells on the RTL of
+       09f3c36 (``make netlist-test``), far past the 40,000 cells of one
+       layout, so each unit is laid out alone with the top's port budget at
+       its ports. A path through logic on both sides of a unit boundary is
+       timed in full only by synthesis of the top. In that synthesis the
+       worst slack at the slow corner is -1,485.7 ps by the timing report and
+       -400.4 ps by the estimate. The path runs from the scheduler's run cycle
+       register (``u_sched.run_cycle_q``) through 76 levels of logic to a
+       partial product of the random gap in the formation
+       (``u_sched.u_form.f1_part_low_q``).
    * - ``jtg_sched_choice`` misses 384 MHz in layout
      - Best figure -572.3 ps of setup slack at the slow corner on the RTL of
        09f3c36, with the six-entry holding set (``make pnr

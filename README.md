@@ -116,10 +116,11 @@ a minimum and a maximum input or output delay.
 
 The block is far larger than the 40,000 cells that one layout takes. Even the
 smallest configuration (`NUM_PORTS` 2, `FLOWS_PER_PORT` 64, `WINDOW` 32)
-synthesizes to 345,592 cells, so the block is laid out unit by unit at that
-configuration, from the same config and SDC. A unit's ports get the same
-budget as the top's ports. The scheduler (74,109 cells) is laid out by its
-parts. `make pnr` fails unless every net is routed, the router leaves no DRC
+synthesizes to 702,814 cells (`make netlist-test` on the RTL of 09f3c36), so
+the block is laid out unit by unit at that configuration, from the same
+config and SDC. A unit's ports get the same budget as the top's ports. The
+scheduler (245,362 cells by `make pnr-synth PNR_UNIT=jtg_sched`) is laid out
+by its parts. `make pnr` fails unless every net is routed, the router leaves no DRC
 violation and no setup or hold slack is negative at either corner.
 `scripts/pnr_report.py` reads the figures from the flow's reports.
 
@@ -127,13 +128,13 @@ violation and no setup or hold slack is negative at either corner.
 |---|---|---|---|---|---|---|---|---|---|---|
 | `jtg_builder` | 11,396 | 1,597 | 194.8 | 33.5 | 895.6 | 10.7 | 0 | 0 | proved | 09f3c36 |
 | `jtg_verifier` | 14,391 | 2,048 | 809.0 | 32.0 | 1,011.7 | 11.7 | 0 | 0 | proved | 09f3c36 |
-| `jtg_checker` | 26,621 | 5,125 | 737.2 | 26.1 | 1,545.5 | 29.1 | 0 | 0 | proved | 80986f0 |
-| `jtg_slowpath` | 11,633 | 1,667 | 1,228.6 | 41.6 | 1,554.3 | 9.8 | 0 | 0 | proved | 80986f0 |
-| `jtg_stats` | 51,261 | 15,080 | 379.1 | 44.8 | 981.4 | 19.8 | 0 | 0 | proved | 80986f0 |
+| `jtg_checker` | 26,815 | 5,139 | 715.1 | 32.9 | 1,573.3 | 28.3 | 0 | 0 | proved | 09f3c36 |
+| `jtg_slowpath` | 11,506 | 1,647 | 1,172.4 | 30.4 | 1,526.4 | 14.1 | 0 | 0 | proved | 09f3c36 |
+| `jtg_stats` | 64,118 | 17,817 | 378.0 | 29.2 | 955.4 | 17.8 | 0 | 0 | proved | 09f3c36 |
 | `jtg_control` | 22,605 | 2,886 | 1,393.7 | 44.7 | 1,594.7 | 31.8 | 0 | 0 | proved | 09f3c36 |
 | `jtg_credit` | 7,398 | 886 | 975.6 | 49.1 | 1,014.4 | 10.8 | 0 | 0 | proved | 09f3c36 |
 | `jtg_timebase` | 6,128 | 888 | 669.1 | 55.0 | 1,307.4 | 12.4 | 0 | 0 | proved | 09f3c36 |
-| `jtg_sched_form` | 11,485 | 2,901 | 263.2 | 28.3 | 665.2 | 19.3 | 0 | 0 | proved | 80986f0 |
+| `jtg_sched_form` | 23,845 | 4,925 | 121.5 | 32.3 | 589.2 | 18.0 | 0 | 0 | proved | 09f3c36 |
 | `jtg_sched_profile` | 10,702 | 2,889 | 403.6 | 44.8 | 727.8 | 39.1 | 0 | 0 | proved | 09f3c36 |
 | `jtg_sched_slip` | 1,572 | 648 | 501.2 | 73.4 | 1,429.5 | 16.8 | 0 | 0 | proved | 09f3c36 |
 | `jtg_sched_queue` | 16,318 | 2,380 | 809.6 | 28.6 | 931.5 | 16.1 | 0 | 0 | proved | 09f3c36 |
@@ -146,22 +147,19 @@ refuses it, so the flow gives no timing or unrouted count for it.
 Cells exclude fill and tap cells. The cell counts are those after layout,
 with the clock tree and the repair buffers. Each row is measured by
 `make pnr PNR_UNIT=unit` and `make pnr-equiv PNR_UNIT=unit` on the RTL of the
-commit in its last column. Rows at 80986f0 were laid out before the scheduler
-rework (registered queue heads, split formation, six-entry holding set) and
-the later checker bank and statistics changes, and have not been measured on
-the current RTL. The random gap logic (`jtg_sched_gap`) has no register of
-its own and is instantiated in the formation, so it is laid out as part of
-`jtg_sched_form`, between the formation's registers, and has no row. A path
-that runs through logic on both sides of a unit boundary is timed in full
-only by synthesis of the top (see the known issues).
+commit in its last column. The random gap logic (`jtg_sched_gap`) has no
+register of its own and is instantiated in the formation, so it is laid out
+as part of `jtg_sched_form`, between the formation's registers, and has no
+row. A path that runs through logic on both sides of a unit boundary is timed
+in full only by synthesis of the top (see the known issues).
 
 The synthesis netlist of the whole top at the smallest configuration is run
 by `make netlist-test` in the simulator, in four states from X, with the PDK's
 cell models, on the top-level test `BackToBack64`. Every top-level test
 checks in a four-state run that the control outputs (every valid, ready and
-`irq_o`) are known from reset on. The netlist passes it, control outputs
-included, in about 16 minutes. That run was made before the statistics
-refusal and the sequence give-back changes.
+`irq_o`) are known from reset on. On the RTL of 09f3c36 the netlist passes
+it, control outputs included. The simulation took 28 minutes on a loaded
+machine.
 
 ## Measured results
 
