@@ -433,6 +433,85 @@ def test_enable_placed_after_choice_or_drop(write, drop, first):
     assert accepts(emitter, 1)[0] == first
 
 
+def test_burst_position_kept_across_kinds():
+    emitter = make_emitter()
+    bursts = Profile(kind=KIND_ON_OFF, length=64, a=cycles(2), b=cycles(10), burst=4)
+    set_profile(emitter, 0, bursts)
+    emitter.write_flow(0, FlowConfig(enable=True))
+    emitter.schedule_start(0)
+    # two cells of a burst, three constant ones and bursts again from position 2
+    emitter.write_profile(0, Profile(length=64, a=cycles(5)), 32)
+    emitter.schedule_apply(32)
+    emitter.write_profile(0, bursts, 40)
+    emitter.schedule_apply(32 + 10)
+    emitter.run_until(32 + 60)
+    assert accepts(emitter)[:12] == [0, 2, 4, 9, 14, 19, 21, 31, 33, 35, 37, 47]
+
+
+@pytest.mark.parametrize("burst,gaps", [(2, [10, 2, 10]), (3, [10, 2, 2]), (6, [2, 2, 10])])
+def test_burst_count_changed_mid_burst(burst, gaps):
+    emitter = make_emitter()
+    set_profile(emitter, 0, Profile(kind=KIND_ON_OFF, length=64, a=cycles(2), b=cycles(10), burst=4))
+    emitter.write_flow(0, FlowConfig(enable=True))
+    emitter.schedule_start(0)
+    # three cells formed under N = 4 leave the flow at position 3 for the cell formed in 3
+    emitter.write_profile(0, Profile(kind=KIND_ON_OFF, length=64, a=cycles(2), b=cycles(10), burst=burst), 32)
+    emitter.schedule_apply(32 + 2)
+    emitter.run_until(32 + 50)
+    found = accepts(emitter)
+    assert found[:4] == [0, 2, 4, 6]
+    assert [after - before for before, after in zip(found[3:], found[4:7])] == gaps
+
+
+def test_write_in_the_formation_cycle_drops_the_new_cell():
+    # seq 1 is chosen in 8, seq 2 is formed in 9 from the old entry and dropped at its choice in 18
+    emitter = make_emitter()
+    set_profile(emitter, 0, Profile(length=64, a=cycles(10)))
+    emitter.write_flow(0, FlowConfig(enable=True))
+    emitter.schedule_start(0)
+    emitter.schedule_flow_write(32 + 9, 0, FlowConfig(enable=True, initial_seq=40))
+    emitter.run_until(32 + 40)
+    assert [(cycle - 32, cell.seq) for cycle, cell in emitter.dropped] == [(18, 2)]
+    assert [(cell.seq, cell.first_accept - 32) for cell in emitter.sent][:4] == [(0, 0), (1, 10), (40, 22), (41, 30)]
+
+
+def test_write_in_the_choice_cycle_comes_first():
+    emitter = make_emitter()
+    set_profile(emitter, 0, Profile(length=64, a=cycles(10)))
+    emitter.write_flow(0, FlowConfig(enable=True))
+    emitter.schedule_start(0)
+    emitter.schedule_flow_write(32 + 8, 0, FlowConfig(enable=True, initial_seq=40))
+    # a second write in 9, where the replacement is formed, makes it stale as well
+    emitter.schedule_flow_write(32 + 9, 0, FlowConfig(enable=True, initial_seq=60))
+    emitter.run_until(32 + 40)
+    assert [(cycle - 32, cell.seq) for cycle, cell in emitter.dropped] == [(8, 1), (10, 40)]
+    assert [(cell.seq, cell.first_accept - 32) for cell in emitter.sent][:3] == [(0, 0), (60, 14), (61, 20)]
+
+
+@pytest.mark.parametrize("write,placed", [(2 + 5, True), (2 + 5 + 1, False)])
+def test_start_takes_writes_up_to_the_flow_placement(write, placed):
+    # flow 5 is placed in cycle n + 7 of the start fired in 0, the run starts in 32
+    emitter = make_emitter()
+    set_profile(emitter, 0, Profile(length=64, a=cycles(100)))
+    emitter.write_flow(5, FlowConfig(enable=True, start_offset=20))
+    emitter.write_flow(6, FlowConfig(enable=False, start_offset=60))
+    emitter.write_flow(7, FlowConfig(enable=True, start_offset=30))
+    emitter.schedule_start(0)
+    emitter.schedule_flow_write(write, 5, FlowConfig(enable=True, start_offset=40, initial_seq=9))
+    emitter.schedule_flow_write(write, 7, FlowConfig(enable=False))
+    emitter.schedule_flow_write(write + 1, 6, FlowConfig(enable=True, start_offset=60))
+    emitter.run_until(32 + 80)
+    sent = [(cell.flow, cell.seq, cell.first_accept - 32) for cell in emitter.sent]
+    if placed:
+        assert sent == [(5, 9, 40), (6, 0, 60)]
+        assert emitter.dropped == []
+    else:
+        # flow 5 keeps its placed cell's ideal time, the replacement slips by two; flow 6 was
+        # reached disabled and is enabled as during the run
+        assert sent == [(5, 9, 22), (6, 0, write + 1 - 32 + 2 + 60)]
+        assert [(cycle - 32, cell.flow) for cycle, cell in emitter.dropped] == [(18, 5)]
+
+
 def test_resync_reloads_counters():
     emitter = make_emitter(credit=4)
     set_profile(emitter, 0, Profile(length=64, a=cycles(4)))

@@ -254,6 +254,7 @@ class Emitter:
         self.start_cycle = None
         self.stop_cycle = None
         self.pending_starts = []
+        self.start_next = None
         self.pending_stops = []
         self.pending_applies = []
         self.pending_resyncs = []
@@ -375,6 +376,8 @@ class Emitter:
 
         if cycle in self.pending_starts and not self.running:
             self._start(cycle)
+        if self.start_next is not None:
+            self._place_start(cycle)
 
         stopping = self.stop_cycle is not None and cycle > self.stop_cycle
         if cycle in self.pending_stops and self.running and self.stop_cycle is None:
@@ -541,12 +544,27 @@ class Emitter:
         self.start_cycle = cycle
         self.stop_cycle = None
         self.n0 = cycle + self.flows_per_port + START_EXTRA
-        for flow, state in enumerate(self.flows):
-            if state.config.enable:
-                state.generation += 1
-                state.restart_profile(self.active[state.config.profile & 63])
-                cell = self._form(flow, (state.config.start_offset & 0x3FFFF) << FRAC_BITS, -START_EXTRA)
-                self._place(cell, -START_EXTRA, wheel=True)
+        self.start_next = 0
+
+    def _place_start(self, cycle: int) -> None:
+        """Flow f of every port is placed in cycle n + 2 + f, after the writes of that cycle."""
+        while self.start_next < self.flows_per_port and self.start_cycle + 2 + self.start_next <= cycle:
+            for port in range(self.num_ports):
+                flow = port * self.flows_per_port + self.start_next
+                state = self.flows[flow]
+                if state.config.enable:
+                    state.generation += 1
+                    state.restart_profile(self.active[state.config.profile & 63])
+                    run_cycle = cycle - self.n0
+                    cell = self._form(flow, (state.config.start_offset & 0x3FFFF) << FRAC_BITS, run_cycle)
+                    self._place(cell, run_cycle, wheel=True)
+            self.start_next += 1
+        if self.start_next == self.flows_per_port:
+            self.start_next = None
+
+    def _reached(self, flow: int) -> bool:
+        """Whether the start has placed the flow, or no start is placing flows."""
+        return self.start_next is None or flow % self.flows_per_port < self.start_next
 
     def _choose(self, port: PortState, cell: TxCell, cycle: int, run_cycle: int, remaining: int) -> None:
         cell.chosen = cycle
@@ -582,12 +600,18 @@ class Emitter:
 
     def _flow_write_now(self, cycle: int, flow: int, config: FlowConfig) -> None:
         state = self.flows[flow]
+        reached = self._reached(flow)
         had_cell = state.in_scheduler and self.running
         self.write_flow(flow, config)
-        if self.running and not had_cell and config.enable and self.n0 is not None:
+        if self.running and reached and not had_cell and config.enable and self.n0 is not None:
             run_cycle = cycle - self.n0
             cell = self._form(flow, (run_cycle + 2 + (config.start_offset & 0x3FFFF)) << FRAC_BITS, run_cycle)
-            self.pending_enables.append((cycle, cell))
+            if self.start_next is None:
+                self.pending_enables.append((cycle, cell))
+            else:
+                # the placement cycle after the start is left open, this takes the first cycle after it
+                last = self.start_cycle + 2 + self.flows_per_port
+                self.pending_cells.append((max(cycle + 3, last) - self.n0, cell))
 
     def run_until(self, cycle: int) -> None:
         while self.cycle < cycle:
@@ -619,5 +643,6 @@ class Emitter:
             port.late = [deque() for _ in range(NUM_CHANNELS)]
         self.pending_cells = []
         self.pending_enables = []
+        self.start_next = None
         for state in self.flows:
             state.in_scheduler = False
