@@ -488,6 +488,19 @@ def test_write_in_the_choice_cycle_comes_first():
     assert [(cell.seq, cell.first_accept - 32) for cell in emitter.sent][:3] == [(0, 0), (60, 14), (61, 20)]
 
 
+@pytest.mark.parametrize("write,counted", [(9, 1), (10, 0)])
+def test_cell_accepted_after_a_write_counts_in_the_new_counters(write, counted):
+    # seq 1 is chosen in 8 and accepted in 10, after or in the cycle of the write
+    emitter = make_emitter()
+    set_profile(emitter, 0, Profile(length=64, a=cycles(10)))
+    emitter.write_flow(0, FlowConfig(enable=True))
+    emitter.schedule_start(0)
+    emitter.schedule_flow_write(32 + write, 0, FlowConfig(enable=True, initial_seq=40))
+    emitter.run_until(32 + 15)
+    assert accepts(emitter) == [0, 10]
+    assert emitter.flows[0].slip.sent == counted
+
+
 @pytest.mark.parametrize("write,placed", [(2 + 5, True), (2 + 5 + 1, False)])
 def test_start_takes_writes_up_to_the_flow_placement(write, placed):
     # flow 5 is placed in cycle n + 7 of the start fired in 0, the run starts in 32

@@ -161,6 +161,7 @@ class FlowState:
     ramp_restart: bool = False
     random_state: int = 1
     generation: int = 0
+    written_in: int = None
     in_scheduler: bool = False
     slip: SlipStats = field(default_factory=SlipStats)
 
@@ -592,8 +593,10 @@ class Emitter:
         slip = cycle - self.absolute(cell.due)
         if slip < 0:
             self.violations.append(("early", cell))
+        # a cell chosen before an entry write and accepted after it counts in the zeroed counters,
+        # one accepted in the cycle of the write is counted before the counters are zeroed
         state = self.flows[cell.flow]
-        if cell.generation == state.generation:
+        if cell.generation == state.generation or state.written_in != cycle:
             state.slip.add(max(slip, 0))
         self.sent.append(cell)
         self.port_tx_cells[cell.port].append((cycle, cell.length))
@@ -603,6 +606,7 @@ class Emitter:
         reached = self._reached(flow)
         had_cell = state.in_scheduler and self.running
         self.write_flow(flow, config)
+        state.written_in = cycle
         if self.running and reached and not had_cell and config.enable and self.n0 is not None:
             run_cycle = cycle - self.n0
             cell = self._form(flow, (run_cycle + 2 + (config.start_offset & 0x3FFFF)) << FRAC_BITS, run_cycle)
