@@ -4,6 +4,7 @@ import cocotb
 from cocotb.triggers import SimTimeoutError, with_timeout
 from pyuvm import ConfigDB, uvm_env, uvm_test
 
+from dv.model.cell import decode_header
 from dv.model.emission import Emitter, FlowConfig, NUM_CHANNELS, Profile
 from dv.model.fabric import Fabric, FabricSettings
 from dv.model.receive import Analyzer, HIST_BINS, NUM_PORT_COUNTERS
@@ -265,6 +266,29 @@ class JtgTest(uvm_test):
             self.scoreboard.error(f"port {port} cycle {cycle}: {text}")
         for when, name in self.bench.reset_low_outputs[:5]:
             self.scoreboard.error(f"{name} high {when}")
+
+    def first_differences(self, limit: int = 4):
+        """The earliest cells at which a tag's sent cells part from the model's, as text."""
+        found = []
+        for port in range(self.env.num_ports):
+            seen, wanted = {}, {}
+            for record in self.bench.tx.cells[port]:
+                header = decode_header(record["data"])
+                seen.setdefault(header.tag, []).append((header.seq, record["first"], len(record["data"])))
+            for cell in self.model.sent:
+                if cell.port == port:
+                    wanted.setdefault(cell.tag, []).append((cell.seq, cell.first_accept, cell.length))
+            for tag in sorted(set(seen) | set(wanted)):
+                sent, model = seen.get(tag, []), wanted.get(tag, [])
+                for index in range(max(len(sent), len(model))):
+                    got = sent[index] if index < len(sent) else None
+                    want = model[index] if index < len(model) else None
+                    if got != want:
+                        cycle = min(item[1] for item in (got, want) if item is not None)
+                        found.append((cycle, f"port {port} tag {tag} cell {index}: sent (seq, first beat, length)"
+                                             f" {got}, model {want}"))
+                        break
+        return [text for _, text in sorted(found)[:limit]]
 
     def sent_by_tag(self):
         counts = {}
