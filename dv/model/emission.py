@@ -338,6 +338,7 @@ class Emitter:
         state = self.flows[flow]
         profile = self.active[state.config.profile & 63]
         length = profile.cell_length()
+        position = state.burst_position
         gap = next_gap(state, profile)
         cell = TxCell(
             flow=flow, port=flow // self.flows_per_port, channel=state.config.channel & 7,
@@ -345,6 +346,7 @@ class Emitter:
             ideal=ideal & IDEAL_MASK, gap=gap, generation=state.generation, origin=self.n0, formed=formed,
         )
         cell.kind = profile.kind
+        cell.burst_position = position
         state.next_seq = (state.next_seq + 1) & MASK32
         state.in_scheduler = True
         return cell
