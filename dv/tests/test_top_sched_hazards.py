@@ -426,3 +426,125 @@ class BackToBackStops(HazardTest):
         drops = [cycle - n0 for cycle, cell in self.model.dropped for n0, _ in stops if cell.origin == n0]
         board.notes.append(f"model drops in run cycles {drops}")
         await self.check_run(flows, full=list(flows), rewritten=[side + 1, side + 2])
+
+
+@pyuvm.test()
+class WritesAtTheChoice(HazardTest):
+    """Entry writes swept over the choice of their flow's cell and over the forming of its replacement.
+
+    Each victim sends a pair of cells 40 cycles apart. A single rewrite is aimed at two cycles
+    before to three cycles after the choice of the first cell, so it meets that choice and the
+    forming of the second cell. A double rewrite makes the first cell stale well ahead, and a
+    second write is aimed at one cycle before to three after the drop, so it meets the forming
+    of the replacement. An enable of an idle flow before and after the sweep gives the cycle in
+    which a write is performed, counted from the TBL_CMD write handshake.
+    """
+
+    SEED = 7
+    PROBE_OFFSET = 40
+    PROBES = ((1, 60), (2, 2900))
+    SINGLE = range(-2, 4)
+    DOUBLE = range(-1, 4)
+    FIRST_DUE = 400
+    SPACING = 200
+    AHEAD = 110
+
+    def victims(self):
+        """(flow, due run cycle of the first cell, aim relative to its choice, double)."""
+        side = self.env.flows_per_port
+        found = []
+        for number, aim in enumerate(self.SINGLE):
+            found.append((8 + number, self.FIRST_DUE + self.SPACING * number, aim, False))
+        base = self.FIRST_DUE + self.SPACING * len(self.SINGLE)
+        for number, aim in enumerate(self.DOUBLE):
+            found.append((side + 8 + number, base + self.SPACING * number, aim, True))
+        return found
+
+    def fitted_enable(self, flow, seq):
+        """The cycle an enable was performed, from its first cell."""
+        port = flow // self.env.flows_per_port
+        for record in self.bench.tx.cells[port]:
+            data = record["data"]
+            if int.from_bytes(data[0:2], "little") == flow and int.from_bytes(data[4:8], "little") == seq:
+                return record["first"] - 2 - self.PROBE_OFFSET
+        return None
+
+    async def scenario(self):
+        profiles = [
+            Profile(length=64, a=ONCE),
+            Profile(length=128, a=ONCE),
+            Profile(kind=KIND_ON_OFF, length=64, a=cycles(PAIR_GAP), b=ONCE, burst=2),
+        ]
+        flows = {}
+        for flow, due, _, _ in self.victims():
+            flows[flow] = FlowConfig(enable=True, tag=flow, channel=flow % 8, profile=2, start_offset=due)
+        await self.program(profiles, flows, credit=64)
+        board = self.scoreboard
+        n0 = await self.start_run()
+        writes = []
+        delays = []
+
+        async def probe(flow, run_cycle):
+            entry = FlowConfig(enable=True, tag=flow, channel=flow % 8, start_offset=self.PROBE_OFFSET,
+                               initial_seq=3000 + flow)
+            issued, accepted, idle = await self.entry_write(flow, entry, at=n0 + run_cycle)
+            flows[flow] = entry
+            await self.bench.wait_cycle(n0 + run_cycle + self.PROBE_OFFSET + 60)
+            performed = self.fitted_enable(flow, 3000 + flow)
+            board.expect(performed is not None, f"probe flow {flow}: no first cell")
+            if performed is not None:
+                board.expect(accepted <= performed <= idle, f"probe flow {flow}: performed in {performed}, outside"
+                                                            f" the TBL_CMD write in {accepted} and the idle read in {idle}")
+                delays.append(performed - accepted)
+                writes.append((performed, flow, entry))
+            board.notes.append(f"probe flow {flow}: TBL_CMD issued in {issued}, written in {accepted},"
+                               f" performed in {performed}")
+            return performed - issued if performed is not None else 4
+
+        flow, run_cycle = self.PROBES[0]
+        lead = await probe(flow, run_cycle)
+        delay = delays[0] if delays else 4
+
+        aimed = []
+        for flow, due, aim, double in self.victims():
+            choice = n0 + due - CHOICE_LEAD
+            if double:
+                entry = FlowConfig(enable=True, tag=flow, channel=flow % 8, profile=1, initial_seq=1000 + flow)
+                issued, accepted, idle = await self.entry_write(flow, entry, at=choice - self.AHEAD)
+                writes.append((accepted + delay, flow, entry))
+            entry = FlowConfig(enable=True, tag=flow, channel=flow % 8, profile=0, initial_seq=2000 + flow)
+            issued, accepted, idle = await self.entry_write(flow, entry, at=choice + aim - lead)
+            writes.append((accepted + delay, flow, entry))
+            aimed.append((flow, accepted + delay - choice))
+            flows[flow] = entry
+
+        flow, run_cycle = self.PROBES[1]
+        await probe(flow, run_cycle)
+        await self.drain(stop_at=self.cycle + 20)
+        board.notes.append(f"writes performed from the TBL_CMD handshake after {delays} cycles, (flow, cycle"
+                           f" relative to the first choice) {aimed}")
+        board.expect(len(set(delays)) == 1, f"the probes found different delays {delays}")
+        for cycle, flow, entry in writes:
+            self.model.schedule_flow_write(cycle, flow, entry)
+        self.replay()
+
+        # meetings in the model: a write in the cycle of its cell's choice, in the forming cycle of
+        # the flow's next cell, and a second write in the forming cycle of a replacement
+        performed = {}
+        for cycle, flow, _ in writes:
+            performed.setdefault(flow, []).append(cycle)
+        single = {flow: cycles[0] for flow, cycles in performed.items() if len(cycles) == 1}
+        second = {flow: cycles[1] for flow, cycles in performed.items() if len(cycles) == 2}
+        at_choice = [cell.flow for cycle, cell in self.model.dropped if single.get(cell.flow) == cycle]
+        at_forming = [cell.flow for cell in self.model.sent if single.get(cell.flow) == cell.chosen + 1]
+        at_replacement = [cell.flow for cycle, cell in self.model.dropped if second.get(cell.flow) == cycle + 1]
+        board.notes.append(f"writes in the choice cycle {at_choice}, in a forming cycle {at_forming}, in the"
+                           f" forming cycle of a replacement {at_replacement}")
+        for text in self.first_differences():
+            board.notes.append(f"first difference: {text}")
+        board.expect(at_choice, "no write was performed in the cycle of its cell's choice")
+        board.expect(at_forming, "no write was performed in the forming cycle of the next cell")
+        board.expect(at_replacement, "no second write was performed in the forming cycle of a replacement")
+        victims = [flow for flow, _, _, _ in self.victims()]
+        probes = [flow for flow, _ in self.PROBES]
+        await self.check_run(flows, full=victims[:2] + probes[:1], rewritten=victims + probes)
