@@ -93,17 +93,30 @@ Function
 
    * - Issue
      - Reason
-   * - A flow enabled by a write during the run start sequence can be linked twice
-     - A flow write that enables a flow is taken as an enable of an unlinked
-       flow while the start sequencer has not yet reached that flow, and the
-       sequencer then forms the flow's start cell as well. ``NoDoubleLink``
-       fires in that case. No test writes a flow during the start sequence.
+   * - A flow enabled or rewritten during the run start can be linked twice
+     - A flow write with the enable bit set is taken as an enable of an
+       unlinked flow while the start sequencer has not yet reached that flow,
+       and the sequencer then forms the flow's start cell as well, so the flow
+       sends two first cells. ``NoDoubleLink`` and ``EnableSoon`` fire. An
+       enable of a flow that the sequencer has passed as disabled sends the
+       cell the specification asks for, but ``EnableSoon`` fires as well.
+       ``test_top_start_writes`` fails in ``EnablesDuringStart`` and
+       ``RewritesDuringStart``, and a simulator that halts on the assertion
+       ends the module at the first such write.
    * - A flow that leaves on/off bursts at an apply loses its burst position
      - The scheduler resets a flow's burst position whenever it forms a cell of
        another kind, while the specification and the model keep the profile
-       state across an apply. The difference shows only when an apply switches
-       a flow from bursts to another kind and a later apply switches it back.
-       No test does that.
+       state across an apply. The difference shows when an apply switches a
+       flow from bursts to another kind and a later apply switches it back.
+       ``test_top_profile_state`` fails in ``BurstsAcrossKinds``.
+   * - A cell formed before a flow write and chosen in the cycle of the write
+       is sent
+     - A replacement formed from the old entry in the cycle after a drop, and
+       placed and chosen in the cycle in which a second write to the flow is
+       performed, is sent with the old entry's length and sequence number,
+       where the specification drops it as a cell of the old entry. A write in the choice cycle of a cell
+       that waited in the wheel queue drops it as specified.
+       ``test_top_sched_hazards`` fails in ``WritesAtTheChoice``.
    * - The checker bank does not take the statistics hold
      - ``jtg_stats`` raises ``update_hold_o`` once 58 updates wait in its
        displaced-update queue, and the top leaves it unconnected. Within the
@@ -123,10 +136,6 @@ Verification
      - ``test_top_rx_misdelivery`` runs eight ports and 512 flows with ``WINDOW``
        32, 64 and 128. ``test_top_rx_snapshot`` runs the default configuration
        with ``WINDOW`` 64 only.
-   * - A change of burst count at a profile apply is not tested
-     - The specification does not say how a flow whose burst position is at or
-       beyond the new ``N`` continues. ``test_top_full_ports`` changes burst
-       lengths and gaps at an apply but keeps ``N``.
    * - Meetings of a software write with credit traffic are not tested at the top
      - A ``CREDIT_INIT`` or ``RESYNC`` write in the cycle of a return, a choice or
        a sideband transfer for a quiescing port is covered by ``test_credit``
@@ -164,14 +173,22 @@ Verification
        it lies between the ``TBL_CMD`` write and the read that finds the table
        idle. In the current build the write is performed four cycles after the
        cycle in which the ``TBL_CMD`` write is accepted.
-   * - A flow write in the cycle of its own drop, or during the formation of a
-       replacement, is not tested
-     - A write performed in the cycle in which its flow's cell would be chosen
-       comes first and the cell is dropped, as the specification now states and
-       the model and the scheduler do, but no test aims a write at that cycle.
-       The specification does not say whether a replacement formed in the cycle
-       of a second write is stale. ``test_top_sched_hazards`` enables flows one
-       to three cycles after their drop only.
+       ``test_top_sched_hazards`` (``WritesAtTheChoice``) and
+       ``test_top_start_writes`` measure this delay with an enable of an idle
+       flow and give the model every other write at that delay, because the
+       cells of a rewrite or a disable do not show the cycle. The writes during
+       the run start are taken at the delay measured during a run.
+   * - The slip count of a cell accepted in the cycle of its flow's entry
+       write is not specified
+     - A cell of the old entry whose first beat is accepted after the write
+       counts in the zeroed slip counters. For a first beat accepted in the
+       cycle of the write, the model counts it before the counters are zeroed,
+       as the scheduler does.
+   * - The cycle in which the run start places a first cell enabled during the
+       start is not checked
+     - The specification leaves it open. ``test_top_start_writes`` makes such a
+       cell due at least 140 cycles into the run, with nothing else due near it,
+       so its emission does not depend on that cycle.
    * - The slow-path proof is bounded to 12 cycles
      - The bound does not reach a full stage, an overrun or the wrap of the
        order cycle. k-induction and abc pdr gave no full proof (Formal

@@ -159,6 +159,12 @@ parameter range below names the other sets. ``test_top_rx_classes`` sends
      - ``test_on_off_*``, ``test_ramp_*``, ``test_random_*``,
        ``test_credit_paced_profile``
      - ``test_top_profiles``, ``test_top_latency``
+   * - Burst position kept while an apply gives a flow another kind and
+       taken up again when it returns to bursts, burst counts lowered below
+       and raised above the positions of flows in mid-burst
+     - ``test_burst_position_kept_across_kinds``,
+       ``test_burst_count_changed_mid_burst``
+     - ``test_top_profile_state``
    * - Choice order: due cycle, wheel before late queue, lower channel
      - ``test_two_flows_same_due_order``, ``test_lower_channel_wins_tie``,
        ``test_holding_and_late_queue_priority``
@@ -225,11 +231,18 @@ parameter range below names the other sets. ``test_top_rx_classes`` sends
      - ``test_flow_write_drops_cell``
      - ``test_top_cov_flow_write``
    * - Scheduler hazards: entry writes that meet a queued cell, enables one to
-       three cycles after a drop, crowded wheel queues, late queues of one
-       cell, dues two cycles apart, stops swept across a choice
+       three cycles after a drop, writes swept over the choice of their cell
+       and over the forming of a replacement, crowded wheel queues, late
+       queues of one cell, dues two cycles apart, stops swept across a choice
      - ``test_no_choice_in_the_cycle_after_a_drop``,
-       ``test_enable_placed_after_choice_or_drop``
+       ``test_enable_placed_after_choice_or_drop``,
+       ``test_write_in_the_choice_cycle_comes_first``,
+       ``test_write_in_the_formation_cycle_drops_the_new_cell``
      - ``test_top_sched_hazards``
+   * - Enables, disables and rewrites performed while the run start places
+       flows, for flows placed before, in and after the cycle of the write
+     - ``test_start_takes_writes_up_to_the_flow_placement``
+     - ``test_top_start_writes``
    * - Resynchronization, with returns counted during ``DRAIN`` and one
        discarded in the load cycle
      - ``test_resync_reloads_counters``
@@ -305,6 +318,13 @@ so the test holds for any scheduler that keeps the rule.
        run so that its stale cell is dropped in run cycle 154, and the stops
        fall before, in and after that drop. Another is rewritten while its next
        cell waits through the third stop.
+   * - ``WritesAtTheChoice``
+     - Flows that send a pair of cells 40 cycles apart. Six are rewritten by a
+       write performed two cycles before to three cycles after the choice of
+       the first cell, so one write meets that choice and one the forming of
+       the second cell. Five are rewritten well ahead, so the first cell is
+       dropped, and again one cycle before to three cycles after the drop, so
+       one write meets the forming of the replacement and one its choice.
 
 The test counts the choices of the model's log that meet each hazard, and
 requires a least number of each: a choice from a wheel queue that offers three
@@ -323,8 +343,54 @@ for. ``w`` must lie between the ``TBL_CMD`` write and the first read that finds
 and leaves from the late queue, is then compared with the model. A rewrite that
 meets a queued cell is given to the model in the last cycle it can have been
 performed in, because any cycle between the placement and the choice gives the
-same cells. No write is aimed at the cycle of a drop, for which the
-specification does not say whether the write comes before or after the choice.
+same cells. ``WritesAtTheChoice`` measures the delay from the ``TBL_CMD``
+write handshake to the write with an enable of an idle flow before and after
+its sweep, requires both to agree, and gives every write of the sweep to the
+model at that delay. It counts the writes that the model finds in the cycle
+of their cell's choice, in the forming cycle of the next cell and, for a
+second write, in the forming cycle of a replacement, and requires one of each.
+
+Profile state
+-------------
+
+``test_top_profile_state`` runs six or eight on/off flows on each of two ports,
+spread over the channels and over start offsets, and changes their profiles
+with applies in mid-run. Every cell, the slip tables and the port counters are
+compared with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Traffic
+   * - ``BurstsAcrossKinds``
+     - An apply in run cycle 1,500 turns the four burst profiles into a
+       constant, a falling ramp, a random and a rising ramp profile, and an
+       apply in run cycle 3,000 turns them back into bursts. At least six
+       flows must leave in mid-burst and resume at a nonzero burst position
+       in the model.
+   * - ``BurstCountChanges``
+     - Applies lower ``N`` from 8 to 3, from 6 to 0 and from 5 to 2, and later
+       raise it to 10, 7 and 9. At least three flows must be beyond the lowered
+       ``N - 1``, and at least two must go on past the end of the lowered burst.
+
+Writes during the run start
+---------------------------
+
+``test_top_start_writes`` writes flow entries while the start places flows,
+two writes a run, each aimed at a flow of its own port whose index lies up to
+two below or above that of the flow placed in the cycle of the write. A first
+run measures the delay from the ``TBL_CMD`` write handshake to the cycle the
+write is performed, with an enable of an idle flow during the run, and every
+later write is given to the model at that delay. Each target flow has a band
+of run cycles in which nothing else falls due on its port. A first cell that
+an enable of an already passed flow places is due at least 140 cycles into the
+run, so the cycle in which the start places it, which the specification
+leaves open, does not change its emission. The enables of passed flows must
+also give the measured delay through their first cell. ``DisablesDuringStart``,
+``EnablesDuringStart`` and ``RewritesDuringStart`` each require writes to meet
+the flow placed in their cycle and the flows placed one cycle before and after
+it.
 
 Parameter range
 ---------------
@@ -337,10 +403,14 @@ Each configuration of the Makefile runs at least one top-level test.
    * - ``NUM_PORTS``, ``FLOWS_PER_PORT``, ``WINDOW``
      - Top-level tests
    * - 2, 256, 64
-     - every top-level test but ``test_top_rx_misdelivery``,
-       ``test_top_rx_overload`` and ``test_top_rx_late_merge``
+     - every top-level test but ``test_top_full_ports``,
+       ``test_top_rx_misdelivery``, ``test_top_rx_overload``,
+       ``test_top_rx_late_merge``, ``test_top_sched_hazards`` and
+       ``test_top_profile_state`` (``test_top_start_writes`` in
+       ``make test-long``)
    * - 2, 64, 32
-     - ``test_top_rx_corners``, ``test_top_sched_hazards``
+     - ``test_top_rx_corners``, ``test_top_sched_hazards``,
+       ``test_top_profile_state``, ``test_top_start_writes``
    * - 4, 256, 128
      - ``test_top_rx_classes``, ``test_top_rx_corners``,
        ``test_top_rx_misdelivery``
