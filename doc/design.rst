@@ -399,6 +399,18 @@ xorshift state, which the flop array does not hold yet, so the start sequencer
 reads each flow's entry one cycle ahead of its formation slot and forms the
 restarted half from the seed in the slot itself.
 
+The start fires in ``n``. The sequencer reads flow ``f`` in ``n + 1 + f`` and
+forms it in the slot of ``n + 2 + f``, every cycle without a pause, because no
+commit takes place before the wheel is scanned and an enable's formation waits
+for the sequencer. A flow write performed in the read cycle or in the slot
+itself is forwarded to the formation, so flow ``f`` is placed from its entry as
+it stands after ``n + 2 + f``. A write to a flow that the sequencer has not
+formed yet changes only the entry and starts no enable. A later write acts as
+during the run. It finds a placed flow linked and marks it stale, or it enables
+a flow that was disabled in its turn, and that enable's formation takes the
+first free slot, ``n + FLOWS_PER_PORT + 2`` at the earliest, so the cell is
+placed in run cycle ``-12`` or later.
+
 Offers and starvation
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -538,11 +550,14 @@ sequencer never share a port of one field.
 
 The flow RAM has one read and one write port. The formation write-back in F2 has
 the write port first. A flow write is performed only in a cycle without an F2
-write, so ``w`` moves later and the register slave holds ``BVALID`` until then.
-F2 writes in at most two consecutive cycles (a successor and an enabled first
-cell), so the wait is short. The read port serves the commit, then the run start
+write and without a pending enable, so ``w`` moves later and the register slave
+holds ``BVALID`` until then. F2 writes in at most two consecutive cycles (a
+successor and an enabled first cell), so the wait is short. The enable holds a
+single flow. During the run, it is formed within two cycles of its write. An
+enable performed during the start waits for the end of the sequencer, and so
+does the next flow write. The read port serves the commit, then the run start
 sequencer, then an enable's formation, then a software read, which waits for a
-cycle with none of these, as today.
+cycle with none of these and for the end of the start, as today.
 
 Run stop fires in cycle ``n``. A commit in ``n`` still takes place, and its
 formation runs to placement. From ``n + 1`` no commit takes place, so a selection

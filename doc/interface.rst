@@ -427,11 +427,13 @@ choice.
 
 While the run start places flows, flow ``f`` of a port (its index within the port)
 is placed from its entry as it stands after the writes performed up to cycle
-``n + 2 + f``, where ``n`` is the cycle the start fires. A write performed later
-acts as a write during the run. It makes the placed cell stale, or, for a flow
-that was disabled when it was reached, places a first cell with
-``I_0 = w + 2 + start offset`` in run cycles, once the start has placed its last
-flow.
+``n + 2 + f``, where ``n`` is the cycle the start fires, and it is placed in cycle
+``n + 4 + f``. A write performed later acts as a write during the run. It makes
+the placed cell stale, or, for a flow that was disabled when it was reached,
+places a first cell with ``I_0 = w + 2 + start offset`` in run cycles. That cell is
+placed in run cycle ``w + 3`` or ``-12``, whichever is later, and ``-12`` is the
+cycle after the start places its last flow. The next flow write after such an
+enable is performed in run cycle ``-13`` or later.
 
 Transmit timestamp
 ~~~~~~~~~~~~~~~~~~

@@ -93,11 +93,6 @@ Function
 
    * - Issue
      - Reason
-   * - A flow enabled by a write during the run start sequence can be linked twice
-     - A flow write that enables a flow is taken as an enable of an unlinked
-       flow while the start sequencer has not yet reached that flow, and the
-       sequencer then forms the flow's start cell as well. ``NoDoubleLink``
-       fires in that case. No test writes a flow during the start sequence.
    * - A flow that leaves on/off bursts at an apply loses its burst position
      - The scheduler resets a flow's burst position whenever it forms a cell of
        another kind, while the specification and the model keep the profile

@@ -812,3 +812,19 @@ def test_snapshot_refused_while_busy():
     assert not analyzer.snapshot_taken(snapshot_busy=False, clear_busy=True)
     assert analyzer.errors == 1 << 4
     assert not analyzer.snapshot_taken(snapshot_busy=True, clear_busy=False)
+
+
+def test_writes_during_start():
+    # with 16 flows the start in 0 forms flow f in 2 + f and n0 is 32
+    emitter = make_emitter()
+    set_profile(emitter, 0, Profile(length=64, a=cycles(100)))
+    emitter.write_flow(4, FlowConfig(enable=True, channel=4, tag=4, start_offset=50))
+    emitter.schedule_start(0)
+    emitter.schedule_flow_write(5, 3, FlowConfig(enable=True, channel=3, tag=3, start_offset=40))
+    emitter.schedule_flow_write(7, 4, FlowConfig(enable=True, channel=4, tag=4, start_offset=50, initial_seq=100))
+    emitter.schedule_flow_write(8, 5, FlowConfig(enable=True, channel=5, tag=5))
+    emitter.run_until(32 + 60)
+    assert [(cycle - 32, cell.flow) for cycle, cell in emitter.dropped] == [(48, 4)]
+    # flow 5 was enabled after its turn: I_0 = -24 + 2, placed and chosen in -12
+    sent = [(cell.flow, cell.seq, cell.chosen - 32, cell.first_accept - 32) for cell in emitter.sent]
+    assert sent == [(5, 0, -12, -10), (3, 0, 38, 40), (4, 100, 50, 52)]

@@ -331,7 +331,7 @@ class Emitter:
     def absolute(self, run_cycle: int) -> int:
         return run_cycle + self.n0
 
-    # cell formation
+    # cell formation, where a first cell enabled during the start may fall due before cycle 0
     def _form(self, flow: int, ideal: int, formed: int) -> TxCell:
         state = self.flows[flow]
         profile = self.active[state.config.profile & 63]
@@ -340,7 +340,7 @@ class Emitter:
         cell = TxCell(
             flow=flow, port=flow // self.flows_per_port, channel=state.config.channel & 7,
             tag=state.config.tag & 0xFFFF, seq=state.next_seq, length=length,
-            ideal=ideal & IDEAL_MASK, gap=gap, generation=state.generation, origin=self.n0, formed=formed,
+            ideal=ideal if ideal < 0 else ideal & IDEAL_MASK, gap=gap, generation=state.generation, origin=self.n0, formed=formed,
         )
         cell.kind = profile.kind
         state.next_seq = (state.next_seq + 1) & MASK32
@@ -375,6 +375,13 @@ class Emitter:
 
         if cycle in self.pending_starts and not self.running:
             self._start(cycle)
+
+        # the start forms flow f of every port in cycle n + 2 + f, after the writes of that cycle
+        if self.running and self.start_cycle is not None:
+            index = cycle - self.start_cycle - 2
+            if 0 <= index < self.flows_per_port:
+                for port_index in range(self.num_ports):
+                    self._start_flow(port_index * self.flows_per_port + index, cycle)
 
         stopping = self.stop_cycle is not None and cycle > self.stop_cycle
         if cycle in self.pending_stops and self.running and self.stop_cycle is None:
@@ -506,8 +513,11 @@ class Emitter:
                         self._choose(port, cell, cycle, run_cycle, remaining_at_choice if presenting is not None else 0)
                         chosen_now[port_index][channel] = 1
 
-            # an enabled first cell waits for a cycle without a choice or drop
-            for entry in [item for item in self.pending_enables if item[0] == cycle - 1 and item[1].port == port_index]:
+            # an enabled first cell waits for a cycle without a choice or drop, and for the start's
+            # last formation
+            start_done = self.start_cycle is None or cycle >= self.start_cycle + self.flows_per_port + 2
+            for entry in [item for item in self.pending_enables
+                          if item[0] < cycle and start_done and item[1].port == port_index]:
                 self.pending_cells.append((run_cycle + PLACEMENT_DELAY + int(committed), entry[1]))
                 self.pending_enables.remove(entry)
 
@@ -541,12 +551,20 @@ class Emitter:
         self.start_cycle = cycle
         self.stop_cycle = None
         self.n0 = cycle + self.flows_per_port + START_EXTRA
-        for flow, state in enumerate(self.flows):
-            if state.config.enable:
-                state.generation += 1
-                state.restart_profile(self.active[state.config.profile & 63])
-                cell = self._form(flow, (state.config.start_offset & 0x3FFFF) << FRAC_BITS, -START_EXTRA)
-                self._place(cell, -START_EXTRA, wheel=True)
+
+    def _start_flow(self, flow: int, cycle: int) -> None:
+        state = self.flows[flow]
+        if state.config.enable:
+            state.generation += 1
+            state.restart_profile(self.active[state.config.profile & 63])
+            run_cycle = cycle - self.n0
+            cell = self._form(flow, (state.config.start_offset & 0x3FFFF) << FRAC_BITS, run_cycle + 1)
+            self._place(cell, run_cycle + PLACEMENT_DELAY, wheel=True)
+
+    def _start_pending(self, cycle: int, flow: int) -> bool:
+        """Whether the start still has to form the flow, in this cycle or later."""
+        return self.running and self.start_cycle is not None \
+            and cycle <= self.start_cycle + 2 + flow % self.flows_per_port
 
     def _choose(self, port: PortState, cell: TxCell, cycle: int, run_cycle: int, remaining: int) -> None:
         cell.chosen = cycle
@@ -584,6 +602,8 @@ class Emitter:
         state = self.flows[flow]
         had_cell = state.in_scheduler and self.running
         self.write_flow(flow, config)
+        if self._start_pending(cycle, flow):
+            return
         if self.running and not had_cell and config.enable and self.n0 is not None:
             run_cycle = cycle - self.n0
             cell = self._form(flow, (run_cycle + 2 + (config.start_offset & 0x3FFFF)) << FRAC_BITS, run_cycle)

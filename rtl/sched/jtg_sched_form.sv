@@ -169,7 +169,7 @@ module jtg_sched_form
       f0_mode  = FormStart;
       f0_flow  = start_read_flow_q;
       start_go = 1'b1;
-    end else if (enable_pending_q) begin
+    end else if (enable_pending_q && !start_busy_q) begin
       f0_valid  = 1'b1;
       f0_mode   = FormEnable;
       f0_flow   = enable_flow_q;
@@ -179,11 +179,12 @@ module jtg_sched_form
 
   assign f0_enabled = table_hits_f0 ? table_setup_q.enable : enable_q[f0_flow];
 
-  // the start's own formation slot needs no read, its word was read a cycle before
+  // The start reads every cycle while busy, so flow f is formed in cycle n + 2 + f whatever
+  // the writes do. Its own formation slot needs no read, the word was read a cycle before.
   logic f0_read;
 
   assign f0_read = f0_valid && f0_mode != FormStart;
-  assign start_read = start_busy_q && !f0_read;
+  assign start_read = start_busy_q;
   assign table_read_go = table_pending_q && !table_write_q && !sweep_i && !f0_read && !start_busy_q;
   assign flow_read = f0_read || start_read || table_read_go;
 
@@ -513,8 +514,10 @@ module jtg_sched_form
     f2_ramp = f2_ramp_limited ? f2_ramp_limit_q : f2_ramp_sum_q[GapBits-1:0];
   end
 
-  // table writes take the write port when no write-back needs it
-  assign table_write_go = table_pending_q && table_write_q && !f2_valid_q && !sweep_i;
+  // Table writes take the write port when no write-back needs it. A write also waits while an
+  // enable is pending, because the enable holds one flow only and forms from the entry it wrote.
+  assign table_write_go = table_pending_q && table_write_q && !f2_valid_q && !sweep_i &&
+      !enable_pending_q;
 
   always_comb begin
     table_word.setup                = table_setup_q;
@@ -559,12 +562,16 @@ module jtg_sched_form
   logic drop;
   logic unlink;
   logic table_linked;
+  logic table_unreached;
   logic enable_now;
 
+  // a flow the start has not formed yet takes the write from its entry
   assign drop = choose_i && stale_o;
   assign unlink = drop && !enabled_o;
   assign table_linked = linked_q[table_flow_q];
-  assign enable_now = table_write_go && running_i && table_setup_q.enable && !table_linked;
+  assign table_unreached = start_busy_o && !(start_read_q && table_flow_q < start_read_flow_q);
+  assign enable_now = table_write_go && running_i && table_setup_q.enable && !table_linked &&
+      !table_unreached;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -706,7 +713,8 @@ module jtg_sched_form
   `JTG_ASSERT(StartAlone, start_busy_o |-> !choose_i)
   `JTG_ASSERT(ChosenFlowLinked, choose_i |-> linked_q[choose_flow_i])
   `JTG_ASSERT(TableNotBusy, table_i |-> !table_pending_q)
-  `JTG_ASSERT(EnableSoon, enable_pending_q |-> ##[0:2] !enable_pending_q)
+  `JTG_ASSERT(EnableSoon, enable_pending_q && !start_busy_o |-> ##[0:2] !enable_pending_q)
+  `JTG_ASSERT(StartReadsAlone, start_read |-> !f0_read)
 
   // the bit is cleared when a cell is formed or the entry is written, and no commit is made
   // while flushing

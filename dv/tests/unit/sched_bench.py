@@ -112,6 +112,9 @@ class Model:
         self.requests = []
         self.enables = []
         self.written_back = {}
+        self.enable_waits = set()
+        self.performed = []
+        self.start_at = None
 
     def reset_queues(self):
         self.wheel = [[] for _ in range(CHANNELS)]
@@ -133,20 +136,31 @@ class Model:
         self.slips[new.index] = [0, 0, 0, 0]
         if old.linked:
             new.stale = True
-        elif self.running and new.enable:
+        elif self.running and new.enable and not self.start_pending(new.index, c):
             new.linked = True
             self.enables.append((new.index, c))
 
     def perform(self, c):
         """Table writes performed in cycle c, seen by the choice of that cycle."""
         for new in self.writes.pop(c, []):
+            self.performed.append((c, new.index))
             self.write_flow(new, c)
 
+    def start_pending(self, index, c):
+        """The start forms flow f in cycle n + 2 + f from the entry written by then."""
+        return self.start_at is not None and c <= self.start_at + 2 + index
+
     def end(self, c, expected):
-        """Enabling after the choice of cycle c."""
+        """Start formation or enabling after the choice of cycle c."""
         # a choice or a drop takes the formation slot, even a drop that forms nothing
         taken = expected is not None
         formed = taken and (not expected[1] or self.flows[expected[0].flow].enable)
+        if self.start_at is not None and 0 <= c - self.start_at - 2 < self.flows_per_port:
+            flow = self.flows[c - self.start_at - 2]
+            if flow.enable:
+                self.place(self.form(flow, "start", flow.offset << FRAC_BITS), c, wheel=True)
+            taken = True
+            formed = flow.enable
         waiting = []
         for index, c_write in self.enables:
             if c_write < c and not taken:
@@ -156,14 +170,16 @@ class Model:
             else:
                 waiting.append((index, c_write))
         self.enables = waiting
+        if waiting:
+            self.enable_waits.add(c + 1)
         self.written_back[c + 2] = formed
-        # a flow write waits while a formation writes its state back
+        # a flow write waits while a formation writes its state back or an enable waits
         unresolved = []
         for requested, flow in self.requests:
             performed = requested + 1
-            while performed <= c + 2 and self.written_back.get(performed):
+            while performed <= c + 1 and (self.written_back.get(performed) or performed in self.enable_waits):
                 performed += 1
-            if performed <= c + 2:
+            if performed <= c + 1:
                 self.writes[performed].append(flow)
             else:
                 unresolved.append((requested, flow))
@@ -214,16 +230,17 @@ class Model:
             self.holding[cell.channel].append(cell)
 
     def start(self, c):
+        """Start event in cycle c - 1, flows formed by end()."""
         self.running = True
         self.reset_queues()
+        self.start_at = c - 1
         for flow in self.flows:
             flow.stale = False
             flow.linked = False
-            if flow.enable:
-                self.place(self.form(flow, "start", flow.offset << FRAC_BITS), c, wheel=True)
 
     def stop(self):
         self.running = False
+        self.start_at = None
         # a discarded cell gives its number back unless its flow's entry was rewritten
         waiting = [cell for cells in self.to_place.values() for cell in cells]
         for channel in range(CHANNELS):
@@ -326,6 +343,8 @@ class Model:
 
     def next_event(self, c):
         """Earliest cycle after c in which the model may act, for skipping idle stretches."""
+        if self.start_at is not None and c < self.start_at + 2 + self.flows_per_port:
+            return c + 1
         times = [c + 1 + (1 << 40)]
         for channel in range(CHANNELS):
             if self.wheel[channel]:
@@ -596,6 +615,8 @@ class Bench:
         await FallingEdge(dut.clk_i)
         transfers = dut.transfers_o.value.to_unsigned()
         dut.accept_valid_i.value = 0
+        dut.table_valid_i.value = 0
+        dut.apply_i.value = 0
         await ClockCycles(dut.clk_i, target - self.cycle)
         assert dut.transfers_o.value.to_unsigned() == transfers, f"choice while idle before {target}"
         self.cycle = target

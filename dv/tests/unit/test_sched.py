@@ -317,3 +317,38 @@ async def test_last_pop_meets_merge(dut):
     chosen = [(c, flow) for c, flow, _, _ in bench.model.choices if c < 110]
     assert chosen == [(98, 12), (100, 13), (102, 14)], chosen
     dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_writes_during_start(dut):
+    """Flow writes performed while the run start places flows, before, in and after each flow's turn.
+
+    With n the start cycle (run cycle -(F + 16)), flow f is formed in n + 2 + f. Flow 10 is
+    rewritten in n + 13, the cycle its start cell is formed, and flow 20 is enabled in n + 22,
+    its own turn. Flow 31 is enabled in n + 34, after its turn, and its first cell is placed in
+    run cycle -12, after the start. The disable of flow 40, requested in n + 38, waits for that
+    enable and is performed in run cycle -13, so flow 40 is placed and its cell dropped.
+    """
+    bench = await setup(dut, {0: Profile(CONSTANT, 64, 400 * ONE)})
+    flows = bench.flows_per_port
+    for index, offset in ((0, 100), (1, 101), (2, 102), (3, 103), (10, 120), (40, 130)):
+        await bench.set_flow(Flow(index, channel=index % CHANNELS, offset=offset))
+    first = -(flows + 16)
+    requests = [(first + 12, Flow(10, channel=6, offset=7, seq=500)),
+                (first + 21, Flow(20, channel=4, offset=150)),
+                (first + 33, Flow(31, channel=5, offset=0, seq=31)),
+                (first + 38, Flow(40, enable=False, channel=0))]
+    for cycle, flow in requests:
+        bench.actions[cycle].append(bench.write_live(flow))
+    await bench.start(full_credit())
+    await bench.run(1000)
+    performed = [(first + 13, 10), (first + 22, 20), (first + 34, 31), (-13, 40)]
+    assert bench.model.performed == performed, bench.model.performed
+    chosen = {}
+    for c, flow, due, _ in bench.model.choices:
+        chosen.setdefault(flow, (c, due))
+    assert chosen[31] == (-12, first + 36), chosen[31]
+    assert chosen[20] == (148, 150) and chosen[10] == (120, 120), (chosen[20], chosen[10])
+    assert 40 not in chosen
+    assert bench.drops_expected == [] and dut.drops_o.value.to_unsigned() == 2
+    dut._log.info("checked %d choices", bench.checked)
