@@ -369,7 +369,8 @@ order stage in ``c + 2``.
        ``(f + G + 2^24 - 1 - [f != 0] 2^24) >> 24`` with ``f`` the fraction of
        ``I``, is a parallel 41-bit add. The stored xorshift state advances once when
        the kind is random, and the array takes the upper half of the stored state
-       advanced once more. Sequence increment, ramp ``G + STEP``, next burst position, length clamp and beat count. Writes: cell
+       advanced once more. Sequence increment, ramp ``G + STEP``, next burst position (on/off only, the
+       other kinds write it back unchanged), length clamp and beat count. Writes: cell
        store (successor's tag, length, sequence), flop arrays (delta, xorshift
        half, beat count, paced)
    * - F2 ``c + 2``

@@ -93,12 +93,6 @@ Function
 
    * - Issue
      - Reason
-   * - A flow that leaves on/off bursts at an apply loses its burst position
-     - The scheduler resets a flow's burst position whenever it forms a cell of
-       another kind, while the specification and the model keep the profile
-       state across an apply. The difference shows only when an apply switches
-       a flow from bursts to another kind and a later apply switches it back.
-       No test does that.
    * - The checker bank does not take the statistics hold
      - ``jtg_stats`` raises ``update_hold_o`` once 58 updates wait in its
        displaced-update queue, and the top leaves it unconnected. Within the
@@ -118,10 +112,6 @@ Verification
      - ``test_top_rx_misdelivery`` runs eight ports and 512 flows with ``WINDOW``
        32, 64 and 128. ``test_top_rx_snapshot`` runs the default configuration
        with ``WINDOW`` 64 only.
-   * - A change of burst count at a profile apply is not tested
-     - The specification does not say how a flow whose burst position is at or
-       beyond the new ``N`` continues. ``test_top_full_ports`` changes burst
-       lengths and gaps at an apply but keeps ``N``.
    * - Meetings of a software write with credit traffic are not tested at the top
      - A ``CREDIT_INIT`` or ``RESYNC`` write in the cycle of a return, a choice or
        a sideband transfer for a quiescing port is covered by ``test_credit``

@@ -31,7 +31,10 @@ module jtg_sched_gap
     burst = (profile_i.burst == '0) ? 16'd1 : profile_i.burst;
     position = restart_i ? '0 : state_i.burst_position;
     first_gap = position < burst - 1'b1;
-    position_o = first_gap ? position + 1'b1 : '0;
+    position_o = position;
+    if (profile_i.kind == ProfileOnOff) begin
+      position_o = first_gap ? position + 1'b1 : '0;
+    end
     ramp = (restart_i || state_i.ramp_restart) ? profile_i.gap_a : state_i.ramp_gap;
     ramp_sum_o = {1'b0, ramp} + {profile_i.step[GapBits-1], profile_i.step};
   end

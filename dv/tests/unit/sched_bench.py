@@ -216,7 +216,10 @@ class Model:
                     flow.next_seq, flow.tag, 0)
         flow.ideal, flow.gap, flow.paced = new_ideal, gap, profile.kind == PACED
         flow.x, flow.ramp, flow.ramp_restart = x, ramp, profile.kind != RAMP
-        flow.position = 0 if position >= burst - 1 else position + 1
+        if profile.kind == ON_OFF:
+            flow.position = 0 if position >= burst - 1 else position + 1
+        else:
+            flow.position = position
         flow.next_seq = (flow.next_seq + 1) & MASK32
         flow.linked = True
         return cell

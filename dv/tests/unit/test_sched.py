@@ -352,3 +352,31 @@ async def test_writes_during_start(dut):
     assert 40 not in chosen
     assert bench.drops_expected == [] and dut.drops_o.value.to_unsigned() == 2
     dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_burst_across_kinds(dut):
+    """Applies take a burst flow to constant rate and back with a lower N, and a ramp flow likewise.
+
+    Flow 0 is at burst position 3 of N = 4 when profile 0 turns constant, keeps that position, and
+    takes B and starts over when the profile returns to bursts with N = 2. The ramp of flow 1
+    starts from the new ramp's A after its constant-rate cell.
+    """
+    on_off = Profile(ON_OFF, 64, 100 * ONE, 1000 * ONE, 0, 4)
+    ramp = Profile(RAMP, 64, 80 * ONE, 200 * ONE, 10 * ONE, 0)
+    bench = await setup(dut, {0: on_off, 1: ramp})
+    await bench.set_flow(Flow(0, channel=0, profile=0, offset=10))
+    await bench.set_flow(Flow(1, channel=1, profile=1, offset=20))
+    await bench.start(full_credit())
+    # cells 3 of both flows are formed in 189 and 209, cells 4 in 289 and 309
+    bench.actions[120].append(bench.profile_live(0, Profile(CONSTANT, 64, 150 * ONE)))
+    bench.actions[125].append(bench.profile_live(1, Profile(CONSTANT, 64, 120 * ONE)))
+    bench.actions[150].append(bench.apply_live())
+    bench.actions[230].append(bench.profile_live(0, on_off._replace(n=2)))
+    bench.actions[235].append(bench.profile_live(1, ramp._replace(a=60 * ONE)))
+    bench.actions[260].append(bench.apply_live())
+    await bench.run(2700)
+    dues = {flow: [due for _, index, due, _ in bench.model.choices if index == flow] for flow in (0, 1)}
+    assert dues[0][:8] == [10, 110, 210, 310, 460, 1460, 1560, 2560], dues[0]
+    assert dues[1][:7] == [20, 100, 190, 290, 410, 470, 540], dues[1]
+    dut._log.info("checked %d choices", bench.checked)
