@@ -149,14 +149,6 @@ Verification
        it lies between the ``TBL_CMD`` write and the read that finds the table
        idle. In the current build the write is performed four cycles after the
        cycle in which the ``TBL_CMD`` write is accepted.
-   * - A flow write in the cycle of its own drop, or during the formation of a
-       replacement, is not tested
-     - A write performed in the cycle in which its flow's cell would be chosen
-       comes first and the cell is dropped, as the specification now states and
-       the model and the scheduler do, but no test aims a write at that cycle.
-       The specification does not say whether a replacement formed in the cycle
-       of a second write is stale. ``test_top_sched_hazards`` enables flows one
-       to three cycles after their drop only.
    * - The slow-path proof is bounded to 12 cycles
      - The bound does not reach a full stage, an overrun or the wrap of the
        order cycle. k-induction and abc pdr gave no full proof (Formal
