@@ -25,7 +25,13 @@ Timing and area
        select and commit stages with registered outputs) and the single cell
        store per port are not. Three attempts were made: a flattened choice
        compare (-2,077.5 ps), the split formation (-1,534.3 ps) and the
-       registered queue heads on top of it (-1,481.5 ps).
+       registered queue heads on top of it (-1,481.5 ps). The current build,
+       with the run start and burst position fixes, gives -1,657.7 ps
+       (-547.5 ps by the estimate, 319,453 cells) with the same worst path
+       through the choice into the formation. Paths inside untouched units
+       moved as well (``u_slip`` from -49.4 ps to -182.5 ps), because with the
+       clock out of reach synthesis aims at a relaxed period and its netlist
+       shifts with small changes.
    * - Builder and credit manager paths fail in the whole design
      - The scheduler's descriptor valid and consume outputs come from its
        one-cycle choice without a register, so the builder's staged slot and
