@@ -25,7 +25,13 @@ Timing and area
        select and commit stages with registered outputs) and the single cell
        store per port are not. Three attempts were made: a flattened choice
        compare (-2,077.5 ps), the split formation (-1,534.3 ps) and the
-       registered queue heads on top of it (-1,481.5 ps).
+       registered queue heads on top of it (-1,481.5 ps). The current build,
+       with the run start and burst position fixes, gives -1,657.7 ps
+       (-547.5 ps by the estimate, 319,453 cells) with the same worst path
+       through the choice into the formation. Paths inside untouched units
+       moved as well (``u_slip`` from -49.4 ps to -182.5 ps), because with the
+       clock out of reach synthesis aims at a relaxed period and its netlist
+       shifts with small changes.
    * - Builder and credit manager paths fail in the whole design
      - The scheduler's descriptor valid and consume outputs come from its
        one-cycle choice without a register, so the builder's staged slot and
@@ -93,22 +99,6 @@ Function
 
    * - Issue
      - Reason
-   * - A flow enabled or rewritten during the run start can be linked twice
-     - A flow write with the enable bit set is taken as an enable of an
-       unlinked flow while the start sequencer has not yet reached that flow,
-       and the sequencer then forms the flow's start cell as well, so the flow
-       sends two first cells. ``NoDoubleLink`` and ``EnableSoon`` fire. An
-       enable of a flow that the sequencer has passed as disabled sends the
-       cell the specification asks for, but ``EnableSoon`` fires as well.
-       ``test_top_start_writes`` fails in ``EnablesDuringStart`` and
-       ``RewritesDuringStart``, and a simulator that halts on the assertion
-       ends the module at the first such write.
-   * - A flow that leaves on/off bursts at an apply loses its burst position
-     - The scheduler resets a flow's burst position whenever it forms a cell of
-       another kind, while the specification and the model keep the profile
-       state across an apply. The difference shows when an apply switches a
-       flow from bursts to another kind and a later apply switches it back.
-       ``test_top_profile_state`` fails in ``BurstsAcrossKinds``.
    * - A cell formed before a flow write and chosen in the cycle of the write
        is sent
      - A replacement formed from the old entry in the cycle after a drop, and
@@ -178,15 +168,9 @@ Verification
        flow and give the model every other write at that delay, because the
        cells of a rewrite or a disable do not show the cycle. The writes during
        the run start are taken at the delay measured during a run.
-   * - The slip count of a cell accepted in the cycle of its flow's entry
-       write is not specified
-     - A cell of the old entry whose first beat is accepted after the write
-       counts in the zeroed slip counters. For a first beat accepted in the
-       cycle of the write, the model counts it before the counters are zeroed,
-       as the scheduler does.
    * - The cycle in which the run start places a first cell enabled during the
        start is not checked
-     - The specification leaves it open. ``test_top_start_writes`` makes such a
+     - ``test_top_start_writes`` makes such a
        cell due at least 140 cycles into the run, with nothing else due near it,
        so its emission does not depend on that cycle.
    * - The slow-path proof is bounded to 12 cycles

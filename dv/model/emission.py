@@ -255,7 +255,6 @@ class Emitter:
         self.start_cycle = None
         self.stop_cycle = None
         self.pending_starts = []
-        self.start_next = None
         self.pending_stops = []
         self.pending_applies = []
         self.pending_resyncs = []
@@ -333,7 +332,7 @@ class Emitter:
     def absolute(self, run_cycle: int) -> int:
         return run_cycle + self.n0
 
-    # cell formation
+    # cell formation, where a first cell enabled during the start may fall due before cycle 0
     def _form(self, flow: int, ideal: int, formed: int) -> TxCell:
         state = self.flows[flow]
         profile = self.active[state.config.profile & 63]
@@ -343,7 +342,7 @@ class Emitter:
         cell = TxCell(
             flow=flow, port=flow // self.flows_per_port, channel=state.config.channel & 7,
             tag=state.config.tag & 0xFFFF, seq=state.next_seq, length=length,
-            ideal=ideal & IDEAL_MASK, gap=gap, generation=state.generation, origin=self.n0, formed=formed,
+            ideal=ideal if ideal < 0 else ideal & IDEAL_MASK, gap=gap, generation=state.generation, origin=self.n0, formed=formed,
         )
         cell.kind = profile.kind
         cell.burst_position = position
@@ -379,8 +378,13 @@ class Emitter:
 
         if cycle in self.pending_starts and not self.running:
             self._start(cycle)
-        if self.start_next is not None:
-            self._place_start(cycle)
+
+        # the start forms flow f of every port in cycle n + 2 + f, after the writes of that cycle
+        if self.running and self.start_cycle is not None:
+            index = cycle - self.start_cycle - 2
+            if 0 <= index < self.flows_per_port:
+                for port_index in range(self.num_ports):
+                    self._start_flow(port_index * self.flows_per_port + index, cycle)
 
         stopping = self.stop_cycle is not None and cycle > self.stop_cycle
         if cycle in self.pending_stops and self.running and self.stop_cycle is None:
@@ -512,8 +516,11 @@ class Emitter:
                         self._choose(port, cell, cycle, run_cycle, remaining_at_choice if presenting is not None else 0)
                         chosen_now[port_index][channel] = 1
 
-            # an enabled first cell waits for a cycle without a choice or drop
-            for entry in [item for item in self.pending_enables if item[0] == cycle - 1 and item[1].port == port_index]:
+            # an enabled first cell waits for a cycle without a choice or drop, and for the start's
+            # last formation
+            start_done = self.start_cycle is None or cycle >= self.start_cycle + self.flows_per_port + 2
+            for entry in [item for item in self.pending_enables
+                          if item[0] < cycle and start_done and item[1].port == port_index]:
                 self.pending_cells.append((run_cycle + PLACEMENT_DELAY + int(committed), entry[1]))
                 self.pending_enables.remove(entry)
 
@@ -547,27 +554,20 @@ class Emitter:
         self.start_cycle = cycle
         self.stop_cycle = None
         self.n0 = cycle + self.flows_per_port + START_EXTRA
-        self.start_next = 0
 
-    def _place_start(self, cycle: int) -> None:
-        """Flow f of every port is placed in cycle n + 2 + f, after the writes of that cycle."""
-        while self.start_next < self.flows_per_port and self.start_cycle + 2 + self.start_next <= cycle:
-            for port in range(self.num_ports):
-                flow = port * self.flows_per_port + self.start_next
-                state = self.flows[flow]
-                if state.config.enable:
-                    state.generation += 1
-                    state.restart_profile(self.active[state.config.profile & 63])
-                    run_cycle = cycle - self.n0
-                    cell = self._form(flow, (state.config.start_offset & 0x3FFFF) << FRAC_BITS, run_cycle)
-                    self._place(cell, run_cycle, wheel=True)
-            self.start_next += 1
-        if self.start_next == self.flows_per_port:
-            self.start_next = None
+    def _start_flow(self, flow: int, cycle: int) -> None:
+        state = self.flows[flow]
+        if state.config.enable:
+            state.generation += 1
+            state.restart_profile(self.active[state.config.profile & 63])
+            run_cycle = cycle - self.n0
+            cell = self._form(flow, (state.config.start_offset & 0x3FFFF) << FRAC_BITS, run_cycle + 1)
+            self._place(cell, run_cycle + PLACEMENT_DELAY, wheel=True)
 
-    def _reached(self, flow: int) -> bool:
-        """Whether the start has placed the flow, or no start is placing flows."""
-        return self.start_next is None or flow % self.flows_per_port < self.start_next
+    def _start_pending(self, cycle: int, flow: int) -> bool:
+        """Whether the start still has to form the flow, in this cycle or later."""
+        return self.running and self.start_cycle is not None \
+            and cycle <= self.start_cycle + 2 + flow % self.flows_per_port
 
     def _choose(self, port: PortState, cell: TxCell, cycle: int, run_cycle: int, remaining: int) -> None:
         cell.chosen = cycle
@@ -605,19 +605,15 @@ class Emitter:
 
     def _flow_write_now(self, cycle: int, flow: int, config: FlowConfig) -> None:
         state = self.flows[flow]
-        reached = self._reached(flow)
         had_cell = state.in_scheduler and self.running
         self.write_flow(flow, config)
         state.written_in = cycle
-        if self.running and reached and not had_cell and config.enable and self.n0 is not None:
+        if self._start_pending(cycle, flow):
+            return
+        if self.running and not had_cell and config.enable and self.n0 is not None:
             run_cycle = cycle - self.n0
             cell = self._form(flow, (run_cycle + 2 + (config.start_offset & 0x3FFFF)) << FRAC_BITS, run_cycle)
-            if self.start_next is None:
-                self.pending_enables.append((cycle, cell))
-            else:
-                # the placement cycle after the start is left open, this takes the first cycle after it
-                last = self.start_cycle + 2 + self.flows_per_port
-                self.pending_cells.append((max(cycle + 3, last) - self.n0, cell))
+            self.pending_enables.append((cycle, cell))
 
     def run_until(self, cycle: int) -> None:
         while self.cycle < cycle:
@@ -649,6 +645,5 @@ class Emitter:
             port.late = [deque() for _ in range(NUM_CHANNELS)]
         self.pending_cells = []
         self.pending_enables = []
-        self.start_next = None
         for state in self.flows:
             state.in_scheduler = False
