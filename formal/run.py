@@ -6,6 +6,7 @@ Usage: run.py BUILD_DIR. Exits 1 unless every task passed.
 import concurrent.futures
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -67,8 +68,18 @@ def run(build, job):
     started = time.monotonic()
     try:
         with open(build / f"{workdir.name}.log", "w") as log:
-            subprocess.run(command, cwd=FORMAL, stdout=log, stderr=subprocess.STDOUT,
-                           timeout=TASK_LIMIT_S, check=False)
+            process = subprocess.Popen(command, cwd=FORMAL, stdout=log, stderr=subprocess.STDOUT)
+            try:
+                process.wait(timeout=TASK_LIMIT_S)
+            except subprocess.TimeoutExpired:
+                # sby stops its solvers on an interrupt, they outlive a kill
+                process.send_signal(signal.SIGINT)
+                try:
+                    process.wait(timeout=30)
+                except subprocess.TimeoutExpired:
+                    process.kill()
+                    process.wait()
+                raise
         status = (workdir / "status").read_text().split()
         result = status[0] if status else "ERROR"
     except subprocess.TimeoutExpired:
