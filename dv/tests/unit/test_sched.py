@@ -42,8 +42,9 @@ SOURCES = [
     "rtl/sched/jtg_sched_form.sv",
     "rtl/sched/jtg_sched.sv",
     "dv/tests/unit/jtg_sched_harness.sv",
+    "formal/jtg_sched_list_props.sv",
 ]
-INCLUDES = ["rtl"]
+INCLUDES = ["rtl", "formal"]
 PARAMETER_SETS = [
     dict(PORT=0, NUM_PORTS=2, FLOWS_PER_PORT=64),
     dict(PORT=1, NUM_PORTS=2, FLOWS_PER_PORT=512),
