@@ -98,6 +98,18 @@ Function
        flow while the start sequencer has not yet reached that flow, and the
        sequencer then forms the flow's start cell as well. ``NoDoubleLink``
        fires in that case. No test writes a flow during the start sequence.
+       Without its rule on flow writes, ``jtg_sched_list`` fails
+       ``ListCount`` in step 9 on a write in the formation slot of the flow.
+   * - A first cell due before run cycle 0 leaves a wheel turn late
+     - A flow enabled twelve or more cycles before run cycle 0, once the run
+       start has placed its flows, gets ``I_0 = w + 2 + offset``. With a small
+       offset that cell is due before cycle 0 but eight or more cycles after
+       its placement, so it is placed in a fine slot. The scan starts at slot 0
+       in run cycle -6 and passes that slot, which it reads only one turn of
+       the fine wheel (1,024 cycles) later, and the cell is then merged with
+       the due of that slot. Without its rule on flow writes,
+       ``jtg_sched_list`` fails ``ListFineAhead`` in step 19. No test enables a
+       flow in those cycles.
    * - A flow that leaves on/off bursts at an apply loses its burst position
      - The scheduler resets a flow's burst position whenever it forms a cell of
        another kind, while the specification and the model keep the profile
@@ -177,6 +189,20 @@ Verification
        order cycle. k-induction and abc pdr gave no full proof (Formal
        proofs, section Limits). Waiting-time bounds are checked only in
        simulation.
+   * - The scheduler list proof is bounded to 26 cycles
+     - At four flows, two channels, a 32-slot fine wheel and 33-bit run
+       cycles, 26 cycles reach the run start, coarse migrations and two
+       commits, but not a flush after a commit, a second run after commits or
+       a wrap of either wheel (Formal proofs, section Limits). The proof also
+       assumes no flow write before the scan runs. Each of its eight tasks
+       takes 40 s to 54 s of processor time, and took up to 205 s of the 480 s
+       limit on a machine loaded about four times over (``make formal``).
+   * - No wait bound of one cell is proved
+     - The emission rule lets every cell due no later than a waiting one go
+       first, and a gap below one cycle gives a flow many such cells in a row,
+       so no bound exists for one cell. ``jtg_sched_list`` proves a commit in
+       every cycle that may choose while a channel with credit has a due offer,
+       and that the commit is never due after a due head of the tracked flow.
    * - Assertions are off at time zero
      - A simulator started from a random state can see a clock edge before the
        testbench drives the reset.
