@@ -172,11 +172,6 @@ Verification
        The specification does not say whether a replacement formed in the cycle
        of a second write is stale. ``test_top_sched_hazards`` enables flows one
        to three cycles after their drop only.
-   * - The slow-path proof is bounded to 12 cycles
-     - The bound does not reach a full stage, an overrun or the wrap of the
-       order cycle. k-induction and abc pdr gave no full proof (Formal
-       proofs, section Limits). Waiting-time bounds are checked only in
-       simulation.
    * - Assertions are off at time zero
      - A simulator started from a random state can see a clock edge before the
        testbench drives the reset.
