@@ -183,11 +183,6 @@ Verification
      - ``test_top_start_writes`` makes such a
        cell due at least 140 cycles into the run, with nothing else due near it,
        so its emission does not depend on that cycle.
-   * - The slow-path proof is bounded to 12 cycles
-     - The bound does not reach a full stage, an overrun or the wrap of the
-       order cycle. k-induction and abc pdr gave no full proof (Formal
-       proofs, section Limits). Waiting-time bounds are checked only in
-       simulation.
    * - The scheduler list proof is bounded to 26 cycles
      - At four flows, two channels, a 32-slot fine wheel and 33-bit run
        cycles, 26 cycles reach the run start, coarse migrations and two
