@@ -21,6 +21,7 @@ module jtg_checker
     output table_rsp_t   table_rsp_o,
     output logic         update_valid_o,
     output stat_update_t update_o,
+    input  logic         update_hold_i,
     output bank_event_t  bank_event_o,
     output logic         init_done_o
 );
@@ -61,6 +62,7 @@ module jtg_checker
   rx_record_t slow_head;
 
   // merge
+  logic merge_open_q;
   order_cycle_t now_q;
   order_cycle_t own_age;
   order_cycle_t slow_age;
@@ -172,6 +174,17 @@ module jtg_checker
     end
   end
 
+  // The statistics hold is registered here as well, which keeps the wire
+  // between the units off the select path. Records merged in the cycle of
+  // the register still reach the statistics queue, which has room for them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_open_q <= 1'b1;
+    end else begin
+      merge_open_q <= !update_hold_i;
+    end
+  end
+
   // release order
   // A head is due MergeDelay cycles after its arrival and then goes first
   // when its key is the smaller. A queue that holds a record whose head is
@@ -190,12 +203,13 @@ module jtg_checker
       };
   assign own_first = key_before(own_key, slow_key);
 
-  // The candidate depends on the key compare alone, and due and blocking only
-  // decide whether it goes, which keeps the slot multiplexers one level deep.
+  // The candidate depends on the key compare alone, and due, blocking and the
+  // hold only decide whether it goes, which keeps the slot multiplexers one
+  // level deep. A held merge leaves its slots to table operations and the sweep.
   assign prefer_own = own_head_valid && (!slow_head_valid || own_first);
-  assign record_ready = prefer_own ?
+  assign record_ready = merge_open_q && (prefer_own ?
       (own_due && (slow_empty || slow_head_valid)) :
-      (slow_head_valid && slow_due && (own_empty || own_head_valid));
+      (slow_head_valid && slow_due && (own_empty || own_head_valid)));
   assign candidate_flow = prefer_own ? own_head.flow[FlowBits-1:0] : slow_head.flow[FlowBits-1:0];
   assign candidate_forward = compare_valid_q && (prefer_own ?
       (own_head.flow[FlowBits-1:0] == compare_flow_q) :
@@ -482,5 +496,6 @@ module jtg_checker
   `JTG_ASSERT(ForwardWhenFlowInFlight, same_flow_again |-> compare_forward_q)
   `JTG_ASSERT(StateKnown, compare_valid_q && compare_kind_q != SlotWrite |-> !$isunknown(state_in))
   `JTG_ASSERT(SweepBeforeTraffic, sweep_active_q |-> !record_ready)
+  `JTG_ASSERT(NoMergeWhileHeld, !merge_open_q |-> !(take_own || take_slow))
 
 endmodule

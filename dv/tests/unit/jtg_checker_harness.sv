@@ -28,6 +28,7 @@ module jtg_checker_harness
     // bank outputs
     output logic [     NUM_PORTS-1:0]                       update_valid_o,
     output logic [     NUM_PORTS-1:0][      UpdateBits-1:0] update_o,
+    input  logic [     NUM_PORTS-1:0]                       update_hold_i,
     output logic [     NUM_PORTS-1:0][OverrunCountBits-1:0] slow_overrun_o,
     output logic [     NUM_PORTS-1:0][OverrunCountBits-1:0] own_overrun_o,
     output logic [     NUM_PORTS-1:0]                       late_merge_o
@@ -121,6 +122,7 @@ module jtg_checker_harness
         .table_rsp_o   (table_rsp[bank]),
         .update_valid_o(update_valid_o[bank]),
         .update_o      (update_o[bank]),
+        .update_hold_i (update_hold_i[bank]),
         .bank_event_o  (bank_event[bank]),
         .init_done_o   (init_done[bank])
     );

@@ -47,6 +47,9 @@ STAGE_PER_PORT = 8
 MISDELIVERY_SPAN = 64
 # drain after the last record: merge delay plus the largest bank backlog
 DRAIN = 400
+# a hold in cycle t stops the merge from t + 1, and a record merged in t
+# leaves the bank in t + 5
+HOLD_LAG = 6
 
 RECORD_FIELDS = (
     ("flow", 16), ("seq", 32), ("length", 9), ("latency", 40), ("latency_valid", 1),
@@ -232,6 +235,8 @@ class Bench:
         self.table_queue = collections.deque()
         self.table_busy = None
         self.table_latencies = []
+        self.held = collections.defaultdict(int)
+        self.update_cycles = [[] for _ in range(self.ports)]
 
     async def start(self):
         dut = self.dut
@@ -244,6 +249,7 @@ class Bench:
         dut.table_write_i.value = 0
         dut.table_index_i.value = 0
         dut.table_next_i.value = 0
+        dut.update_hold_i.value = 0
         Clock(dut.clk_i, CLOCK_PS, unit="ps").start()
         await ClockCycles(dut.clk_i, 3)
         await FallingEdge(dut.clk_i)
@@ -264,6 +270,7 @@ class Bench:
         dut.record_valid_i.value = valid
         if valid:
             dut.record_i.value = data
+        dut.update_hold_i.value = self.held.get(self.cycle, 0)
         self.drive_table()
 
         updates = dut.update_valid_o.value.to_unsigned()
@@ -273,6 +280,7 @@ class Bench:
                 if (updates >> bank) & 1:
                     self.updates[bank].append(
                         unpack(UPDATE_FIELDS, word >> (bank * UPDATE_BITS)))
+                    self.update_cycles[bank].append(self.cycle)
         for counts, signal, width in ((self.slow_overruns, dut.slow_overrun_o, OVERRUN_BITS),
                                       (self.own_overruns, dut.own_overrun_o, OVERRUN_BITS),
                                       (self.late_merges, dut.late_merge_o, 1)):
@@ -291,6 +299,11 @@ class Bench:
         while self.table_queue or self.table_busy:
             await self.step()
         assert self.dut.cycle_o.value.to_unsigned() == self.cycle
+
+    def hold(self, bank, first, cycles):
+        """Raises the statistics hold of a bank for cycles from first on."""
+        for cycle in range(first, first + cycles):
+            self.held[cycle] |= 1 << bank
 
     # table operations, one at a time
     def table(self, bank, write, index, next_seq=0, result=None):
@@ -734,3 +747,52 @@ async def test_overrun_every_record(dut):
     assert bench.slow_overruns[0] > 255, bench.slow_overruns[0]
     for bank in range(1, bench.ports):
         assert not bench.records[bank] and not bench.updates[bank]
+
+
+@cocotb.test()
+async def test_statistics_hold(dut):
+    """Bank 0 overloaded and held at times: nothing leaves while held, every record applied or counted."""
+    bench = await begin(dut, 20)
+    rng = bench.rng
+    start = bench.cycle + 20
+    traffic = 2400
+
+    def pick(timeline, index):
+        return 0, rng.randrange(4)
+
+    cells = line_rate_cells(bench, start, traffic, pick)
+    bench.send(cells, bench.sources(cells, impaired=True))
+
+    # short holds as the statistics queue gives them, and one long enough to
+    # fill the delay buffer
+    cycle = start + 150
+    while cycle < start + traffic:
+        length = rng.choice((1, 2, 3, 5, 9, 17))
+        bench.hold(0, cycle, length)
+        cycle += length + rng.randint(1, 40)
+    long_hold = start + traffic // 2
+    bench.hold(0, long_hold, 300)
+
+    # table operations of the held bank take the free slots at once
+    reads = []
+    for when in (long_hold + 20, long_hold + 150):
+        await bench.run_until(when)
+        reads.append(len(bench.table_latencies))
+        bench.table(0, False, 1)
+    await bench.drain()
+
+    for first in reads:
+        assert bench.table_latencies[first] <= 8, bench.table_latencies
+    held_out = [cycle for cycle in bench.update_cycles[0] if bench.held.get(cycle - HOLD_LAG, 0) & 1]
+    assert not held_out, f"updates left bank 0 in cycles {held_out[:5]}, held {HOLD_LAG} cycles before"
+    late, overruns = check_applied_or_dropped(bench, 0)
+    dut._log.info("bank 0: %d records, %d updates, %d overruns (%d of the delay buffer), %d late merges",
+                  len(bench.records[0]), len(bench.updates[0]), overruns, bench.own_overruns[0], late)
+    assert bench.own_overruns[0] > 0, "the long hold did not fill the delay buffer"
+
+    # the bank released a record in the cycle after every short hold ended
+    resumed = set(bench.update_cycles[0])
+    ends = [cycle for cycle in range(start + 200, start + traffic - 200)
+            if bench.held.get(cycle - 1, 0) & 1 and not bench.held.get(cycle, 0) & 1]
+    assert ends and all(cycle + HOLD_LAG in resumed for cycle in ends), \
+        [cycle for cycle in ends if cycle + HOLD_LAG not in resumed][:5]
