@@ -37,6 +37,10 @@ RUN_OFF = 54
 # a wipe step in every 16-cycle frame, and the last step's way through the pipeline
 CLEAR_FRAME = 16
 CLEAR_TAIL = 6
+# The checker bank registers the hold and stops its merge a cycle later, and
+# a record merged then arrives here five cycles after that.
+HOLD_LAG = 6
+DISPLACED_HOLD = 58
 
 MASK32 = (1 << 32) - 1
 MASK40 = (1 << 40) - 1
@@ -173,6 +177,8 @@ class Bench:
         self.clear_busy = False
         self.clear_refusals_expected = 0
         self.clear_refusals_seen = 0
+        self.holds = {}
+        self.hold_rises = 0
 
     async def reset(self, hist_base=0, hist_shift=0):
         dut = self.dut
@@ -245,6 +251,8 @@ class Bench:
                 busy = (self.cycle - first) % (on + off) < on
             else:
                 busy = random.random() < self.traffic.get("duty", 0.5)
+            if self.traffic.get("held") and self.holds.get(self.cycle - HOLD_LAG, False):
+                busy = False
             if busy:
                 update = self.random_update()
             if random.random() < self.traffic.get("events", 0.3):
@@ -349,6 +357,10 @@ class Bench:
         if int(self.clear_refused.value):
             self.clear_refusals_seen += 1
         self.clear_busy = bool(int(dut.clear_busy_o.value))
+        hold = bool(int(dut.update_hold_o.value))
+        if hold and not self.holds.get(self.cycle - 1, False):
+            self.hold_rises += 1
+        self.holds[self.cycle] = hold
         response = dut.table_rsp_o.value.to_unsigned()
         if response >> 513:
             self.response = response
@@ -634,6 +646,7 @@ async def test_saturated_sub_bank(dut):
     dut._log.info("%d reads, longest %d cycles, copy %d cycles",
                   len(latencies), max(latencies), bench.busy_lengths[-1])
     assert max(latencies) <= TABLE_LIMIT
+    assert bench.hold_rises == 0, "the hold rose within the bank budget"
     bench.compare(bench.snap, await bench.read_tables(True), "snapshot")
     await bench.drain()
     bench.compare(bench.live, await bench.read_tables(False), "live")
@@ -678,3 +691,38 @@ async def test_clear_under_load(dut):
             model.update(dict(update, local=0), 0)
         assert got == model.flows[0], (local, got, model.flows[0])
     dut._log.info("%d updates applied before their flow was wiped", wiped)
+
+
+@cocotb.test()
+async def test_hold_fills_and_drains(dut):
+    """Updates in every cycle the hold allows, with a reserved slot claimed in every frame: no update is lost."""
+    bench = await start(dut, hist_base=0, hist_shift=8)
+    sub_bank = [local for local in range(bench.flows) if local % 4 == 2]
+    bench.traffic = dict(duty=1.0, events=0.3, flows="listed", locals=sub_bank, held=True)
+
+    # Reads of the busy sub-bank wait for a reserved slot, so each frame
+    # claims one and the queue grows by an entry a frame.
+    first_hold = None
+    snapshot_at = None
+    while bench.cycle < (first_hold or 1 << 30) + 1200:
+        local = random.choice(sub_bank)
+        got = await bench.read_flow(TABLE_LIVE, local)
+        assert got in [FLOW_INIT] + bench.history.get(local, []), f"flow {local} read {got}"
+        if first_hold is None and bench.hold_rises:
+            first_hold = min(cycle for cycle, hold in bench.holds.items() if hold)
+            dut._log.info("hold first raised in cycle %d", first_hold)
+        if first_hold is not None and snapshot_at is None and bench.cycle > first_hold + 200:
+            snapshot_at = bench.cycle
+            await bench.snapshot()
+        assert bench.cycle < 16 * (DISPLACED_HOLD + 20) + 4000, "the hold never rose"
+    held = sum(1 for cycle, hold in bench.holds.items() if hold and cycle >= first_hold)
+    dut._log.info("hold raised %d times, %d cycles held after the first", bench.hold_rises, held)
+    assert bench.hold_rises > 1
+
+    # without traffic the queue empties and the hold falls
+    bench.traffic = None
+    await bench.wait_snapshot()
+    await bench.run(100)
+    assert not bench.holds[bench.cycle], "the hold stays up without updates"
+    bench.compare(bench.snap, await bench.read_tables(True), "snapshot")
+    bench.compare(bench.live, await bench.read_tables(False), "live")
