@@ -269,6 +269,7 @@ module jtg_top
     tx_event_t tx_event;
     logic update_valid;
     stat_update_t update;
+    logic stats_hold;
     bank_event_t checker_bank_event;
 
     jtg_sched #(
@@ -398,6 +399,7 @@ module jtg_top
         .table_rsp_o   (checker_table_rsp[p]),
         .update_valid_o(update_valid),
         .update_o      (update),
+        .update_hold_i (stats_hold),
         .bank_event_o  (checker_bank_event),
         .init_done_o   (checker_init_done[p])
     );
@@ -405,13 +407,6 @@ module jtg_top
     // the bank's own drop and the slow path's drops of one cycle add up
     assign bank_event[p].overrun = checker_bank_event.overrun + slow_bank_event[p].overrun;
     assign bank_event[p].late_merge = checker_bank_event.late_merge || slow_bank_event[p].late_merge;
-
-    // The checker bank has no input for the hold yet. Within the misdelivery
-    // limit the queue never reaches the hold level.
-    logic stats_hold;
-    logic unused_stats_hold;
-
-    assign unused_stats_hold = stats_hold;
 
     jtg_stats #(
         .PORT          (p),
