@@ -104,12 +104,6 @@ Function
        state across an apply. The difference shows only when an apply switches
        a flow from bursts to another kind and a later apply switches it back.
        No test does that.
-   * - The checker bank does not take the statistics hold
-     - ``jtg_stats`` raises ``update_hold_o`` once 58 updates wait in its
-       displaced-update queue, and the top leaves it unconnected. Within the
-       misdelivery limit the queue holds at most 52. Beyond it, a long run of
-       claimed reserved slots can fill the queue, and an update is then lost
-       (the assertion ``NoUpdateLost`` reports it).
 
 Verification
 ------------

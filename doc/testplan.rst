@@ -338,12 +338,13 @@ Each configuration of the Makefile runs at least one top-level test.
      - Top-level tests
    * - 2, 256, 64
      - every top-level test but ``test_top_rx_misdelivery``,
-       ``test_top_rx_overload`` and ``test_top_rx_late_merge``
+       ``test_top_rx_overload``, ``test_top_rx_late_merge`` and
+       ``test_top_rx_beyond_limit``
    * - 2, 64, 32
      - ``test_top_rx_corners``, ``test_top_sched_hazards``
    * - 4, 256, 128
      - ``test_top_rx_classes``, ``test_top_rx_corners``,
-       ``test_top_rx_misdelivery``
+       ``test_top_rx_misdelivery``, ``test_top_rx_beyond_limit``
    * - 4, 64, 64
      - ``test_top_reset``, ``test_top_errors``
    * - 2, 512, 128
@@ -413,6 +414,27 @@ Corner cases
        after each write. ``test_over_limit`` of ``test_checker`` reaches late
        merges with eight ports and random misdelivery and checks each record
        applied once in the order the bank applied them.
+   * - The statistics hold beyond the misdelivery limit
+     - ``test_statistics_hold`` of ``test_checker`` overloads bank 0 at line
+       rate and raises its hold for 1 to 17 cycles at a time, and once for 300
+       cycles. No update may leave the bank six or more cycles after a cycle
+       with the hold raised, and one must leave six cycles after each short
+       hold ends. Every record is applied once or counted as an overrun, the
+       delay buffer must overflow in the long hold, and a table operation of
+       the held bank must finish within 8 cycles. ``test_hold_fills_and_drains``
+       of ``test_stats`` sends an update in every cycle that the hold allows,
+       six cycles after the hold as the checker bank takes it, and keeps a live
+       read of the busy sub-bank waiting, so that every frame claims its
+       reserved slot. The hold must rise more than once and fall once the
+       updates stop, and the live and snapshot tables must equal the model.
+       ``test_saturated_sub_bank`` requires that the hold never rises within
+       the bank budget. In ``test_top_rx_beyond_limit`` four ports send
+       back-to-back cells of bank 0 for 4,000 cycles, to flows of one sub-bank,
+       while snapshots are copied one after another. Bank 0's class counters
+       plus its ``OVERRUN`` must equal the cells sent, its flows must hold as
+       many cells as its class counters, and every flow must keep its
+       conservation with each drop as a lost or open sequence number. The
+       assertion ``NoUpdateLost`` must not fire.
    * - A statistics clear during a snapshot
      - ``test_clear_during_snapshot`` of ``test_stats`` fires a snapshot under
        traffic and clears in its firing cycle, then one cycle later in each

@@ -55,7 +55,7 @@ software is [sw/jtg_regs.h](sw/jtg_regs.h).
 | Credits: counters, sideband, overflow, starvation, quiesce and resynchronize | `test_credit`, `test_top_credits`, `test_top_credit_recovery`, `test_top_starvation`, `test_top_profiles` |
 | Time base: 32.32 increment, step adjust with epochs, corrections, programmed-time events | `test_timebase`, `test_control`, `test_top_latency`, `test_top_time_steps` |
 | Receive verifier: framing, header, CRC, bit errors, latency with epoch correction | `test_builder_verifier`, `test_top_classes`, `test_top_rx_classes` |
-| Sequence checker: window of 32, 64 or 128, arrival-order merge with the misdelivery slow path | `test_checker`, `test_top_rx_corners`, `test_top_rx_misdelivery` |
+| Sequence checker: window of 32, 64 or 128, arrival-order merge with the misdelivery slow path | `test_checker`, `test_top_rx_corners`, `test_top_rx_misdelivery`, `test_top_rx_beyond_limit` |
 | Statistics: per-flow counters, latency histogram, port counters, snapshot at a programmed time | `test_stats`, `test_top_snapshot`, `test_top_rx_snapshot` |
 | Register file and indirect tables | `test_control`, `test_top_registers`, `test_top_register_pairs`, `test_top_table_paths` |
 | Sticky errors, error mask and `irq_o` | `test_control`, `test_top_errors`, `test_top_rx_late_merge` |
