@@ -869,17 +869,17 @@ A full queue cannot occur within the specification's traffic, since it holds
 at most 52 of its 66 entries. Traffic beyond the misdelivery limit can exceed
 the bank budget for as long as it lasts. The unit then raises a registered hold
 (``update_hold_o``) once the queue holds 58 entries. The checker bank registers
-the hold again and takes no record into its pipeline while its copy is set.
-Seven updates can still arrive after the queue reached 58 entries: five that
-are past the merge, in the checker's compare and lost-count stages, and two
-merged while the hold passes through the two registers. The queue then holds at
-most 65 entries. A held merge leaves its slots to the checker's table
-operations and initialization sweep. Records back up in the checker's queues,
-and those that find a queue full are dropped and counted as ``OVERRUN``, which
-the specification allows beyond the limit. No update is lost in the statistics
-unit, and the reserved slots keep their share, so the bounds below hold in
-every traffic pattern. An assertion reports an update that arrives while the
-queue is full.
+the hold once more (``update_hold_i``) and takes no record into its pipeline
+while that register is set. Seven updates can still arrive after the queue
+reached 58 entries: five that are past the merge, in the checker's compare and
+lost-count stages, and two merged while the hold passes through the two
+registers. The queue then holds at most 65 entries. A held merge leaves its
+slots to the checker's table operations and initialization sweep. Records back
+up in the checker's queues, and those that find a queue full are dropped and
+counted as ``OVERRUN``, which the specification allows beyond the limit. No
+update is lost in the statistics unit, and the reserved slots keep their share,
+so the bounds below hold in every traffic pattern. An assertion reports an
+update that arrives while the queue is full.
 
 Beyond the limit, a record from before the boundary can also leave the slow
 path as ``LATE_MERGE`` after its flow has been copied. It is applied to the
