@@ -191,7 +191,7 @@ budgets of 30 % of the cycle each.
 | `jtg_timebase` | 3,744 | 0 | 691 | 315.3 | 458.8 | input `arm_i` to an event's `low_reached_q` | -39.0 | `make synth-unit UNIT=jtg_timebase` |
 | `jtg_credit` | 23,378 | 0 | 3,013 | 394.6 | 366.0 | `return_channel_q` to a port's `next_ok_q` | -1,425.9 | `make synth-unit UNIT=jtg_credit` |
 | `jtg_control` | 39,747 | 0 | 5,414 | 982.4 | 646.3 | input `stats_table_rsp_i` to the table read data | 4.0 | `make synth-unit UNIT=jtg_control` |
-| `jtg_checker` | 8,912 | 14 | 4,849 | 142.0 | 155.9 | slow-path queue head to itself | -192.3 | `make synth-unit UNIT=jtg_checker` |
+| `jtg_checker` | 8,930 | 14 | 4,865 | 328.7 | 101.6 | slow-path queue head to the write address of the own-port queue | -192.3 | `make synth-unit UNIT=jtg_checker` |
 | `jtg_slowpath` | 42,431 | 0 | 6,146 | 126.7 | 128.0 | stage read pointer to `move_record_q` | 379.9 | `make synth-unit UNIT=jtg_slowpath` |
 | `jtg_stats` | 52,642 | 58 | 24,120 | 193.2 | 19.4 | input `rx_event_i` to a port counter's snapshot `snap_q` | 51.9 | `make synth-unit UNIT=jtg_stats` |
 
