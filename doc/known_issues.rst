@@ -117,12 +117,6 @@ Function
        the due of that slot. Without its rule on flow writes,
        ``jtg_sched_list`` fails ``ListFineAhead`` in step 19. No test enables a
        flow in those cycles.
-   * - The checker bank does not take the statistics hold
-     - ``jtg_stats`` raises ``update_hold_o`` once 58 updates wait in its
-       displaced-update queue, and the top leaves it unconnected. Within the
-       misdelivery limit the queue holds at most 52. Beyond it, a long run of
-       claimed reserved slots can fill the queue, and an update is then lost
-       (the assertion ``NoUpdateLost`` reports it).
 
 Verification
 ------------
