@@ -870,7 +870,10 @@ Indirect tables
 
 Software writes ``TBL_INDEX`` and, for a write, the data words, then writes
 ``TBL_CMD``. ``TBL_CMD.busy`` reads 1 until the owning unit has performed the
-operation, at most 256 cycles later. A read leaves the entry in ``TBL_DATA``. The
+operation, at most 256 cycles later. A transmit flow operation can also wait
+while the run start places flows, so one issued during the start is performed
+at most 256 cycles after cycle ``n + FLOWS_PER_PORT + 4``, in which the start
+places its last flow. A read leaves the entry in ``TBL_DATA``. The
 operation captures index and data when it starts, so later writes to those registers
 do not affect it. A command written while busy, an unknown table or an index out of
 range sets ``TBL_CMD.error`` and ``ERR.TABLE`` and does nothing. ``TBL_CMD.error``
