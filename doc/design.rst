@@ -369,7 +369,8 @@ order stage in ``c + 2``.
        ``(f + G + 2^24 - 1 - [f != 0] 2^24) >> 24`` with ``f`` the fraction of
        ``I``, is a parallel 41-bit add. The stored xorshift state advances once when
        the kind is random, and the array takes the upper half of the stored state
-       advanced once more. Sequence increment, ramp ``G + STEP``, next burst position, length clamp and beat count. Writes: cell
+       advanced once more. Sequence increment, ramp ``G + STEP``, next burst position (on/off only, the
+       other kinds write it back unchanged), length clamp and beat count. Writes: cell
        store (successor's tag, length, sequence), flop arrays (delta, xorshift
        half, beat count, paced)
    * - F2 ``c + 2``
@@ -398,6 +399,18 @@ enabled flow is formed and placed in the wheel in flow order, at least
 xorshift state, which the flop array does not hold yet, so the start sequencer
 reads each flow's entry one cycle ahead of its formation slot and forms the
 restarted half from the seed in the slot itself.
+
+The start fires in ``n``. The sequencer reads flow ``f`` in ``n + 1 + f`` and
+forms it in the slot of ``n + 2 + f``, every cycle without a pause, because no
+commit takes place before the wheel is scanned and an enable's formation waits
+for the sequencer. A flow write performed in the read cycle or in the slot
+itself is forwarded to the formation, so flow ``f`` is placed from its entry as
+it stands after ``n + 2 + f``. A write to a flow that the sequencer has not
+formed yet changes only the entry and starts no enable. A later write acts as
+during the run. It finds a placed flow linked and marks it stale, or it enables
+a flow that was disabled in its turn, and that enable's formation takes the
+first free slot, ``n + FLOWS_PER_PORT + 2`` at the earliest, so the cell is
+placed in run cycle ``-12`` or later.
 
 Offers and starvation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -538,11 +551,14 @@ sequencer never share a port of one field.
 
 The flow RAM has one read and one write port. The formation write-back in F2 has
 the write port first. A flow write is performed only in a cycle without an F2
-write, so ``w`` moves later and the register slave holds ``BVALID`` until then.
-F2 writes in at most two consecutive cycles (a successor and an enabled first
-cell), so the wait is short. The read port serves the commit, then the run start
+write and without a pending enable, so ``w`` moves later and the register slave
+holds ``BVALID`` until then. F2 writes in at most two consecutive cycles (a
+successor and an enabled first cell), so the wait is short. The enable holds a
+single flow. During the run, it is formed within two cycles of its write. An
+enable performed during the start waits for the end of the sequencer, and so
+does the next flow write. The read port serves the commit, then the run start
 sequencer, then an enable's formation, then a software read, which waits for a
-cycle with none of these, as today.
+cycle with none of these and for the end of the start, as today.
 
 Run stop fires in cycle ``n``. A commit in ``n`` still takes place, and its
 formation runs to placement. From ``n + 1`` no commit takes place, so a selection
@@ -868,16 +884,18 @@ meet a flow whose update still waits:
 A full queue cannot occur within the specification's traffic, since it holds
 at most 52 of its 66 entries. Traffic beyond the misdelivery limit can exceed
 the bank budget for as long as it lasts. The unit then raises a registered hold
-(``update_hold_o``) once the queue holds 58 entries, for the checker bank to
-stop its merge. The seven updates already past the merge, or in the hold
-register, still fit. Records then back up in the checker's queues, and those
-that find a queue full are dropped and counted as ``OVERRUN``, which the
-specification allows beyond the limit. With the hold taken, no update is lost
-in the statistics unit, and the reserved slots keep their share, so the bounds
-below hold in every traffic pattern. An assertion reports an update that
-arrives while the queue is full. The checker bank does not take the hold yet,
-and the top leaves it unconnected, so beyond the limit an update can still be
-lost. This is listed among the known issues.
+(``update_hold_o``) once the queue holds 58 entries. The checker bank registers
+the hold once more (``update_hold_i``) and takes no record into its pipeline
+while that register is set. Seven updates can still arrive after the queue
+reached 58 entries: five that are past the merge, in the checker's compare and
+lost-count stages, and two merged while the hold passes through the two
+registers. The queue then holds at most 65 entries. A held merge leaves its
+slots to the checker's table operations and initialization sweep. Records back
+up in the checker's queues, and those that find a queue full are dropped and
+counted as ``OVERRUN``, which the specification allows beyond the limit. No
+update is lost in the statistics unit, and the reserved slots keep their share,
+so the bounds below hold in every traffic pattern. An assertion reports an
+update that arrives while the queue is full.
 
 Beyond the limit, a record from before the boundary can also leave the slow
 path as ``LATE_MERGE`` after its flow has been copied. It is applied to the

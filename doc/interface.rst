@@ -427,11 +427,13 @@ choice.
 
 While the run start places flows, flow ``f`` of a port (its index within the port)
 is placed from its entry as it stands after the writes performed up to cycle
-``n + 2 + f``, where ``n`` is the cycle the start fires. A write performed later
-acts as a write during the run. It makes the placed cell stale, or, for a flow
-that was disabled when it was reached, places a first cell with
-``I_0 = w + 2 + start offset`` in run cycles, once the start has placed its last
-flow.
+``n + 2 + f``, where ``n`` is the cycle the start fires, and it is placed in cycle
+``n + 4 + f``. A write performed later acts as a write during the run. It makes
+the placed cell stale, or, for a flow that was disabled when it was reached,
+places a first cell with ``I_0 = w + 2 + start offset`` in run cycles. That cell is
+placed in run cycle ``w + 3`` or ``-12``, whichever is later, and ``-12`` is the
+cycle after the start places its last flow. The next flow write after such an
+enable is performed in run cycle ``-13`` or later.
 
 Transmit timestamp
 ~~~~~~~~~~~~~~~~~~
@@ -868,7 +870,10 @@ Indirect tables
 
 Software writes ``TBL_INDEX`` and, for a write, the data words, then writes
 ``TBL_CMD``. ``TBL_CMD.busy`` reads 1 until the owning unit has performed the
-operation, at most 256 cycles later. A read leaves the entry in ``TBL_DATA``. The
+operation, at most 256 cycles later. A transmit flow operation can also wait
+while the run start places flows, so one issued during the start is performed
+at most 256 cycles after cycle ``n + FLOWS_PER_PORT + 4``, in which the start
+places its last flow. A read leaves the entry in ``TBL_DATA``. The
 operation captures index and data when it starts, so later writes to those registers
 do not affect it. A command written while busy, an unknown table or an index out of
 range sets ``TBL_CMD.error`` and ``ERR.TABLE`` and does nothing. ``TBL_CMD.error``
@@ -933,6 +938,9 @@ and changes nothing. Words not listed read 0.
 After the initialization sweep every table entry is zero, except the latency
 minimum (2^40 - 1) and the receive flow bitmaps (all ones). Writing a flow table entry
 also sets its next sequence to the initial sequence and its slip counters to zero.
+A cell of the old entry whose first beat is accepted in the cycle of the write is
+counted before the counters are zeroed, and one accepted later is counted in the
+zeroed counters.
 
 Table operations meet traffic as follows. A transmit flow write takes effect in one
 cycle, ahead of a choice of that flow in the same cycle, as stated under the

@@ -25,7 +25,13 @@ Timing and area
        select and commit stages with registered outputs) and the single cell
        store per port are not. Three attempts were made: a flattened choice
        compare (-2,077.5 ps), the split formation (-1,534.3 ps) and the
-       registered queue heads on top of it (-1,481.5 ps).
+       registered queue heads on top of it (-1,481.5 ps). The current build,
+       with the run start and burst position fixes, gives -1,657.7 ps
+       (-547.5 ps by the estimate, 319,453 cells) with the same worst path
+       through the choice into the formation. Paths inside untouched units
+       moved as well (``u_slip`` from -49.4 ps to -182.5 ps), because with the
+       clock out of reach synthesis aims at a relaxed period and its netlist
+       shifts with small changes.
    * - Builder and credit manager paths fail in the whole design
      - The scheduler's descriptor valid and consume outputs come from its
        one-cycle choice without a register, so the builder's staged slot and
@@ -98,23 +104,24 @@ Function
 
    * - Issue
      - Reason
-   * - A flow enabled by a write during the run start sequence can be linked twice
-     - A flow write that enables a flow is taken as an enable of an unlinked
-       flow while the start sequencer has not yet reached that flow, and the
-       sequencer then forms the flow's start cell as well. ``NoDoubleLink``
-       fires in that case. No test writes a flow during the start sequence.
-   * - A flow that leaves on/off bursts at an apply loses its burst position
-     - The scheduler resets a flow's burst position whenever it forms a cell of
-       another kind, while the specification and the model keep the profile
-       state across an apply. The difference shows only when an apply switches
-       a flow from bursts to another kind and a later apply switches it back.
-       No test does that.
-   * - The checker bank does not take the statistics hold
-     - ``jtg_stats`` raises ``update_hold_o`` once 58 updates wait in its
-       displaced-update queue, and the top leaves it unconnected. Within the
-       misdelivery limit the queue holds at most 52. Beyond it, a long run of
-       claimed reserved slots can fill the queue, and an update is then lost
-       (the assertion ``NoUpdateLost`` reports it).
+   * - A cell formed before a flow write and chosen in the cycle of the write
+       is sent
+     - A replacement formed from the old entry in the cycle after a drop, and
+       placed and chosen in the cycle in which a second write to the flow is
+       performed, is sent with the old entry's length and sequence number,
+       where the specification drops it as a cell of the old entry. A write in the choice cycle of a cell
+       that waited in the wheel queue drops it as specified.
+       ``test_top_sched_hazards`` fails in ``WritesAtTheChoice``.
+   * - A first cell due before run cycle 0 leaves a wheel turn late
+     - A flow enabled twelve or more cycles before run cycle 0, once the run
+       start has placed its flows, gets ``I_0 = w + 2 + offset``. With a small
+       offset that cell is due before cycle 0 but eight or more cycles after
+       its placement, so it is placed in a fine slot. The scan starts at slot 0
+       in run cycle -6 and passes that slot, which it reads only one turn of
+       the fine wheel (1,024 cycles) later, and the cell is then merged with
+       the due of that slot. Without its rule on flow writes,
+       ``jtg_sched_list`` fails ``ListFineAhead`` in step 19. No test enables a
+       flow in those cycles.
 
 Verification
 ------------
@@ -128,10 +135,6 @@ Verification
      - ``test_top_rx_misdelivery`` runs eight ports and 512 flows with ``WINDOW``
        32, 64 and 128. ``test_top_rx_snapshot`` runs the default configuration
        with ``WINDOW`` 64 only.
-   * - A change of burst count at a profile apply is not tested
-     - The specification does not say how a flow whose burst position is at or
-       beyond the new ``N`` continues. ``test_top_full_ports`` changes burst
-       lengths and gaps at an apply but keeps ``N``.
    * - Meetings of a software write with credit traffic are not tested at the top
      - A ``CREDIT_INIT`` or ``RESYNC`` write in the cycle of a return, a choice or
        a sideband transfer for a quiescing port is covered by ``test_credit``
@@ -169,19 +172,30 @@ Verification
        it lies between the ``TBL_CMD`` write and the read that finds the table
        idle. In the current build the write is performed four cycles after the
        cycle in which the ``TBL_CMD`` write is accepted.
-   * - A flow write in the cycle of its own drop, or during the formation of a
-       replacement, is not tested
-     - A write performed in the cycle in which its flow's cell would be chosen
-       comes first and the cell is dropped, as the specification now states and
-       the model and the scheduler do, but no test aims a write at that cycle.
-       The specification does not say whether a replacement formed in the cycle
-       of a second write is stale. ``test_top_sched_hazards`` enables flows one
-       to three cycles after their drop only.
-   * - The slow-path proof is bounded to 12 cycles
-     - The bound does not reach a full stage, an overrun or the wrap of the
-       order cycle. k-induction and abc pdr gave no full proof (Formal
-       proofs, section Limits). Waiting-time bounds are checked only in
-       simulation.
+       ``test_top_sched_hazards`` (``WritesAtTheChoice``) and
+       ``test_top_start_writes`` measure this delay with an enable of an idle
+       flow and give the model every other write at that delay, because the
+       cells of a rewrite or a disable do not show the cycle. The writes during
+       the run start are taken at the delay measured during a run.
+   * - The cycle in which the run start places a first cell enabled during the
+       start is not checked
+     - ``test_top_start_writes`` makes such a
+       cell due at least 140 cycles into the run, with nothing else due near it,
+       so its emission does not depend on that cycle.
+   * - The scheduler list proof is bounded to 26 cycles
+     - At four flows, two channels, a 32-slot fine wheel and 33-bit run
+       cycles, 26 cycles reach the run start, coarse migrations and two
+       commits, but not a flush after a commit, a second run after commits or
+       a wrap of either wheel (Formal proofs, section Limits). The proof also
+       assumes no flow write before the scan runs. Each of its eight tasks
+       takes 40 s to 54 s of processor time, and took up to 205 s of the 480 s
+       limit on a machine loaded about four times over (``make formal``).
+   * - No wait bound of one cell is proved
+     - The emission rule lets every cell due no later than a waiting one go
+       first, and a gap below one cycle gives a flow many such cells in a row,
+       so no bound exists for one cell. ``jtg_sched_list`` proves a commit in
+       every cycle that may choose while a channel with credit has a due offer,
+       and that the commit is never due after a due head of the tracked flow.
    * - Assertions are off at time zero
      - A simulator started from a random state can see a clock edge before the
        testbench drives the reset.

@@ -42,8 +42,9 @@ SOURCES = [
     "rtl/sched/jtg_sched_form.sv",
     "rtl/sched/jtg_sched.sv",
     "dv/tests/unit/jtg_sched_harness.sv",
+    "formal/jtg_sched_list_props.sv",
 ]
-INCLUDES = ["rtl"]
+INCLUDES = ["rtl", "formal"]
 PARAMETER_SETS = [
     dict(PORT=0, NUM_PORTS=2, FLOWS_PER_PORT=64),
     dict(PORT=1, NUM_PORTS=2, FLOWS_PER_PORT=512),
@@ -316,4 +317,99 @@ async def test_last_pop_meets_merge(dut):
     await bench.run(200)
     chosen = [(c, flow) for c, flow, _, _ in bench.model.choices if c < 110]
     assert chosen == [(98, 12), (100, 13), (102, 14)], chosen
+    dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_writes_during_start(dut):
+    """Flow writes performed while the run start places flows, before, in and after each flow's turn.
+
+    With n the start cycle (run cycle -(F + 16)), flow f is formed in n + 2 + f. Flow 10 is
+    rewritten in n + 13, the cycle its start cell is formed, and flow 20 is enabled in n + 22,
+    its own turn. Flow 31 is enabled in n + 34, after its turn, and its first cell is placed in
+    run cycle -12, after the start. The disable of flow 40, requested in n + 38, waits for that
+    enable and is performed in run cycle -13, so flow 40 is placed and its cell dropped.
+    """
+    bench = await setup(dut, {0: Profile(CONSTANT, 64, 400 * ONE)})
+    flows = bench.flows_per_port
+    for index, offset in ((0, 100), (1, 101), (2, 102), (3, 103), (10, 120), (40, 130)):
+        await bench.set_flow(Flow(index, channel=index % CHANNELS, offset=offset))
+    first = -(flows + 16)
+    requests = [(first + 12, Flow(10, channel=6, offset=7, seq=500)),
+                (first + 21, Flow(20, channel=4, offset=150)),
+                (first + 33, Flow(31, channel=5, offset=0, seq=31)),
+                (first + 38, Flow(40, enable=False, channel=0))]
+    for cycle, flow in requests:
+        bench.actions[cycle].append(bench.write_live(flow))
+    await bench.start(full_credit())
+    await bench.run(1000)
+    performed = [(first + 13, 10), (first + 22, 20), (first + 34, 31), (-13, 40)]
+    assert bench.model.performed == performed, bench.model.performed
+    chosen = {}
+    for c, flow, due, _ in bench.model.choices:
+        chosen.setdefault(flow, (c, due))
+    assert chosen[31] == (-12, first + 36), chosen[31]
+    assert chosen[20] == (148, 150) and chosen[10] == (120, 120), (chosen[20], chosen[10])
+    assert 40 not in chosen
+    assert bench.drops_expected == [] and dut.drops_o.value.to_unsigned() == 2
+    dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_burst_across_kinds(dut):
+    """Applies take a burst flow to constant rate and back with a lower N, and a ramp flow likewise.
+
+    Flow 0 is at burst position 3 of N = 4 when profile 0 turns constant, keeps that position, and
+    takes B and starts over when the profile returns to bursts with N = 2. The ramp of flow 1
+    starts from the new ramp's A after its constant-rate cell.
+    """
+    on_off = Profile(ON_OFF, 64, 100 * ONE, 1000 * ONE, 0, 4)
+    ramp = Profile(RAMP, 64, 80 * ONE, 200 * ONE, 10 * ONE, 0)
+    bench = await setup(dut, {0: on_off, 1: ramp})
+    await bench.set_flow(Flow(0, channel=0, profile=0, offset=10))
+    await bench.set_flow(Flow(1, channel=1, profile=1, offset=20))
+    await bench.start(full_credit())
+    # cells 3 of both flows are formed in 189 and 209, cells 4 in 289 and 309
+    bench.actions[120].append(bench.profile_live(0, Profile(CONSTANT, 64, 150 * ONE)))
+    bench.actions[125].append(bench.profile_live(1, Profile(CONSTANT, 64, 120 * ONE)))
+    bench.actions[150].append(bench.apply_live())
+    bench.actions[230].append(bench.profile_live(0, on_off._replace(n=2)))
+    bench.actions[235].append(bench.profile_live(1, ramp._replace(a=60 * ONE)))
+    bench.actions[260].append(bench.apply_live())
+    await bench.run(2700)
+    dues = {flow: [due for _, index, due, _ in bench.model.choices if index == flow] for flow in (0, 1)}
+    assert dues[0][:8] == [10, 110, 210, 310, 460, 1460, 1560, 2560], dues[0]
+    assert dues[1][:7] == [20, 100, 190, 290, 410, 470, 540], dues[1]
+    dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_write_in_formation_cycle(dut):
+    """Cells formed in the cycle of a write to their flow are dropped, and a write in a drop cycle is not.
+
+    Flow 2 is chosen in 98 and rewritten in 99, when its next cell is formed. That cell is
+    dropped in 198, its replacement is formed in 199 and a second write in 199 makes it stale too.
+    Flow 3 is dropped in 348 and written again in that cycle, so its replacement is kept. Flow 4
+    is enabled in 401 and written again in 403, when its first cell is formed. Flow 5 is written
+    in 673, the cycle its cell is chosen, so that cell is dropped.
+    """
+    bench = await setup(dut, {0: Profile(CONSTANT, 64, 100 * ONE)})
+    await bench.set_flow(Flow(2, channel=2, offset=100))
+    await bench.set_flow(Flow(3, channel=3, offset=250))
+    await bench.set_flow(Flow(5, channel=5, offset=675))
+    await bench.start(full_credit())
+    bench.actions[98].append(bench.write_live(Flow(2, channel=2, offset=1, seq=20)))
+    bench.actions[198].append(bench.write_live(Flow(2, channel=2, offset=2, seq=40)))
+    bench.actions[260].append(bench.write_live(Flow(3, channel=3, offset=3, seq=60)))
+    bench.actions[347].append(bench.write_live(Flow(3, channel=3, offset=4, seq=80)))
+    bench.actions[400].append(bench.write_live(Flow(4, channel=4, offset=20, seq=100)))
+    bench.actions[402].append(bench.write_live(Flow(4, channel=4, offset=30, seq=120)))
+    bench.actions[672].append(bench.write_live(Flow(5, channel=5, offset=5, seq=140)))
+    await bench.run(800)
+    performed = [(99, 2), (199, 2), (261, 3), (348, 3), (401, 4), (403, 4), (673, 5)]
+    assert bench.model.performed == performed, bench.model.performed
+    chosen = {flow: [(c, due) for c, index, due, _ in bench.model.choices if index == flow][:2] for flow in (2, 3, 4, 5)}
+    assert chosen == {2: [(98, 100), (202, 200)], 3: [(248, 250), (350, 350)], 4: [(423, 423), (521, 523)],
+                      5: [(675, 675), (773, 775)]}, chosen
+    assert bench.drops_expected == [] and dut.drops_o.value.to_unsigned() == 5
     dut._log.info("checked %d choices", bench.checked)
