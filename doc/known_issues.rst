@@ -56,42 +56,43 @@ Timing and area
        flip-flops with 19 write ports. The single cell store per port of the
        design manual needs the split choice and is not built.
    * - The block is laid out unit by unit
-     - The smallest configuration synthesizes to 702,814 cells on the RTL of
-       09f3c36 (``make netlist-test``), far past the 40,000 cells of one
+     - The smallest configuration synthesizes to 699,386 cells on the RTL of
+       34c9e3b (``make netlist-test``), far past the 40,000 cells of one
        layout, so each unit is laid out alone with the top's port budget at
        its ports. A path through logic on both sides of a unit boundary is
        timed in full only by synthesis of the top. In that synthesis the
-       worst slack at the slow corner is -1,485.7 ps by the timing report and
-       -400.4 ps by the estimate. The path runs from the scheduler's run cycle
-       register (``u_sched.run_cycle_q``) through 76 levels of logic to a
-       partial product of the random gap in the formation
-       (``u_sched.u_form.f1_part_low_q``).
+       worst slack at the slow corner is -2,048.9 ps by the timing report,
+       from the scheduler's run cycle register (``u_sched.run_cycle_q``)
+       through 21 levels of logic to the wheel's ``scan_live_q``, and
+       -233.8 ps by the estimate, from the same register to a partial product
+       of the random gap in the formation (``u_sched.u_form.f1_part_low_q``).
    * - ``jtg_sched_choice`` misses 384 MHz in layout
      - Best figure -572.3 ps of setup slack at the slow corner on the RTL of
-       09f3c36, with the six-entry holding set (``make pnr
-       PNR_UNIT=jtg_sched_choice``). The worst path runs from ``hold_word_i``
-       to ``choice_word_o`` through 45 cells: the due compares of the cell
-       placed into the holding set this cycle, the holding set's movers and
-       the choice among the channel offers, in one cycle. Synthesis of the unit
-       gives -821.5 ps, and layout timing repair takes it to -572.3 ps. The
-       fast corner and hold are met, the router leaves no fault and the routed
-       netlist is proved equal to the RTL. On the earlier four-entry holding
-       set (80986f0) the figure was -380.6 ps, and a layout that let timing
-       repair use low-threshold cells met both corners there. That setting is
-       not the configuration of record and was not repeated.
+       09f3c36, with the six-entry holding set, and the choice is the same at
+       34c9e3b (``make pnr PNR_UNIT=jtg_sched_choice``). The worst path runs
+       from ``hold_word_i`` to ``choice_word_o`` through 45 cells: the due
+       compares of the cell placed into the holding set this cycle, the holding
+       set's movers and the choice among the channel offers, in one cycle.
+       Synthesis of the unit gives -821.5 ps, and layout timing repair takes it
+       to -572.3 ps. The fast corner and hold are met, the router leaves no
+       fault and the routed netlist is proved equal to the RTL. On the earlier
+       four-entry holding set (80986f0) the figure was -380.6 ps, and a layout
+       that let timing repair use low-threshold cells met both corners there.
+       That setting is not the configuration of record and was not repeated.
    * - ``jtg_sched_wheel`` does not route clean
-     - The layout on the RTL of 09f3c36 (``make pnr
-       PNR_UNIT=jtg_sched_wheel``) left 5,443 router DRC violations after the
-       router's eight rounds, 5,118 of them on M4, mostly metal spacing,
+     - The layout on the RTL of 09f3c36, whose wheel is that of 34c9e3b (``make
+       pnr PNR_UNIT=jtg_sched_wheel``), left 5,443 router DRC violations after
+       the router's eight rounds, 5,118 of them on M4, mostly metal spacing,
        end-of-line rules and shorts. Every fault lies over one of its 56
-       register-file macros or within 2 um of one. The extraction of the final report then refused the layout, so
-       it gives no timing. Global routing left 86 gcell edges over capacity,
-       80 of them on M6. The routed netlist is proved equal to the RTL (``make
-       pnr-equiv PNR_UNIT=jtg_sched_wheel``). On the earlier wheel of 80986f0,
-       with 40 macros, the first layout left 3,327 violations, and a second
-       layout with a 6 um macro halo and the core filled to 30 % was worse,
-       with 5,485 violations after four rounds, so those settings were taken
-       back out of ``syn/config.mk``.
+       register-file macros or within 2 um of one. The extraction of the final
+       report then refused the layout, so it gives no timing. Global routing
+       left 86 gcell edges over capacity, 80 of them on M6. The routed netlist
+       is proved equal to the RTL (``make pnr-equiv
+       PNR_UNIT=jtg_sched_wheel``). On the earlier wheel of 80986f0, with 40
+       macros, the first layout left 3,327 violations, and a second layout with
+       a 6 um macro halo and the core filled to 30 % was worse, with 5,485
+       violations after four rounds, so those settings were taken back out of
+       ``syn/config.mk``.
    * - Builder ``idle_o`` is not a flop output
      - It depends on ``tx_tready_i`` through one gate so that a resynchronization
        leaves phase ``STOP`` in the accept cycle of the last beat.

@@ -116,10 +116,10 @@ a minimum and a maximum input or output delay.
 
 The block is far larger than the 40,000 cells that one layout takes. Even the
 smallest configuration (`NUM_PORTS` 2, `FLOWS_PER_PORT` 64, `WINDOW` 32)
-synthesizes to 702,814 cells (`make netlist-test` on the RTL of 09f3c36), so
+synthesizes to 699,386 cells (`make netlist-test` on the RTL of 34c9e3b), so
 the block is laid out unit by unit at that configuration, from the same
 config and SDC. A unit's ports get the same budget as the top's ports. The
-scheduler (245,362 cells by `make pnr-synth PNR_UNIT=jtg_sched`) is laid out
+scheduler (245,566 cells by `make pnr-synth PNR_UNIT=jtg_sched`) is laid out
 by its parts. `make pnr` fails unless every net is routed, the router leaves no DRC
 violation and no setup or hold slack is negative at either corner.
 `scripts/pnr_report.py` reads the figures from the flow's reports.
@@ -128,13 +128,13 @@ violation and no setup or hold slack is negative at either corner.
 |---|---|---|---|---|---|---|---|---|---|---|
 | `jtg_builder` | 11,396 | 1,597 | 194.8 | 33.5 | 895.6 | 10.7 | 0 | 0 | proved | 09f3c36 |
 | `jtg_verifier` | 14,391 | 2,048 | 809.0 | 32.0 | 1,011.7 | 11.7 | 0 | 0 | proved | 09f3c36 |
-| `jtg_checker` | 26,815 | 5,139 | 715.1 | 32.9 | 1,573.3 | 28.3 | 0 | 0 | proved | 09f3c36 |
+| `jtg_checker` | 26,907 | 5,150 | 653.5 | 27.0 | 1,596.4 | 28.6 | 0 | 0 | proved | 34c9e3b |
 | `jtg_slowpath` | 11,506 | 1,647 | 1,172.4 | 30.4 | 1,526.4 | 14.1 | 0 | 0 | proved | 09f3c36 |
 | `jtg_stats` | 64,118 | 17,817 | 378.0 | 29.2 | 955.4 | 17.8 | 0 | 0 | proved | 09f3c36 |
 | `jtg_control` | 22,605 | 2,886 | 1,393.7 | 44.7 | 1,594.7 | 31.8 | 0 | 0 | proved | 09f3c36 |
 | `jtg_credit` | 7,398 | 886 | 975.6 | 49.1 | 1,014.4 | 10.8 | 0 | 0 | proved | 09f3c36 |
 | `jtg_timebase` | 6,128 | 888 | 669.1 | 55.0 | 1,307.4 | 12.4 | 0 | 0 | proved | 09f3c36 |
-| `jtg_sched_form` | 23,845 | 4,925 | 121.5 | 32.3 | 589.2 | 18.0 | 0 | 0 | proved | 09f3c36 |
+| `jtg_sched_form` | 23,841 | 4,930 | 44.6 | 33.8 | 551.8 | 21.0 | 0 | 0 | proved | 34c9e3b |
 | `jtg_sched_profile` | 10,702 | 2,889 | 403.6 | 44.8 | 727.8 | 39.1 | 0 | 0 | proved | 09f3c36 |
 | `jtg_sched_slip` | 1,572 | 648 | 501.2 | 73.4 | 1,429.5 | 16.8 | 0 | 0 | proved | 09f3c36 |
 | `jtg_sched_queue` | 16,318 | 2,380 | 809.6 | 28.6 | 931.5 | 16.1 | 0 | 0 | proved | 09f3c36 |
@@ -143,15 +143,17 @@ violation and no setup or hold slack is negative at either corner.
 | `jtg_sched_wheel` | | | | | | | **5,443** | | proved | 09f3c36 |
 
 The wheel's layout does not close, and the extraction of the final report
-refuses it, so the flow gives no timing or unrouted count for it.
-Cells exclude fill and tap cells. The cell counts are those after layout,
-with the clock tree and the repair buffers. Each row is measured by
-`make pnr PNR_UNIT=unit` and `make pnr-equiv PNR_UNIT=unit` on the RTL of the
-commit in its last column. The random gap logic (`jtg_sched_gap`) has no
-register of its own and is instantiated in the formation, so it is laid out
-as part of `jtg_sched_form`, between the formation's registers, and has no
-row. A path that runs through logic on both sides of a unit boundary is timed
-in full only by synthesis of the top (see the known issues).
+refuses it, so the flow gives no timing or unrouted count for it. Cells
+exclude fill and tap cells. The cell counts are those after layout, with the
+clock tree and the repair buffers. Each row is measured by `make pnr
+PNR_UNIT=unit` and `make pnr-equiv PNR_UNIT=unit` on the RTL of the commit in
+its last column. From 09f3c36 to 34c9e3b only the formation (with its gap
+logic) and the checker changed, so the other rows hold for 34c9e3b as well.
+The random gap logic (`jtg_sched_gap`) has no register of its own and is
+instantiated in the formation, so it is laid out as part of `jtg_sched_form`,
+between the formation's registers, and has no row. A path that runs through
+logic on both sides of a unit boundary is timed in full only by synthesis of
+the top (see the known issues).
 
 The synthesis netlist of the whole top at the smallest configuration is run
 by `make netlist-test` in the simulator, in four states from X, with the PDK's
