@@ -129,8 +129,8 @@ violation and no setup or hold slack is negative at either corner.
 | `jtg_builder` | 11,396 | 1,597 | 194.8 | 33.5 | 895.6 | 10.7 | 0 | 0 | proved | 09f3c36 |
 | `jtg_verifier` | 14,391 | 2,048 | 809.0 | 32.0 | 1,011.7 | 11.7 | 0 | 0 | proved | 09f3c36 |
 | `jtg_checker` | 26,907 | 5,150 | 653.5 | 27.0 | 1,596.4 | 28.6 | 0 | 0 | proved | 34c9e3b |
-| `jtg_slowpath` | 11,506 | 1,647 | 1,172.4 | 30.4 | 1,526.4 | 14.1 | 0 | 0 | proved | 09f3c36 |
-| `jtg_stats` | 64,118 | 17,817 | 378.0 | 29.2 | 955.4 | 17.8 | 0 | 0 | proved | 09f3c36 |
+| `jtg_slowpath` | 11,506 | 1,647 | 1,172.4 | 30.4 | 1,526.4 | 14.1 | 0 | 0 | proved | 34c9e3b |
+| `jtg_stats` | 64,118 | 17,817 | 378.0 | 29.2 | 955.4 | 17.8 | 0 | 0 | proved | 34c9e3b |
 | `jtg_control` | 22,605 | 2,886 | 1,393.7 | 44.7 | 1,594.7 | 31.8 | 0 | 0 | proved | 09f3c36 |
 | `jtg_credit` | 7,398 | 886 | 975.6 | 49.1 | 1,014.4 | 10.8 | 0 | 0 | proved | 09f3c36 |
 | `jtg_timebase` | 6,128 | 888 | 669.1 | 55.0 | 1,307.4 | 12.4 | 0 | 0 | proved | 09f3c36 |
@@ -149,11 +149,12 @@ clock tree and the repair buffers. Each row is measured by `make pnr
 PNR_UNIT=unit` and `make pnr-equiv PNR_UNIT=unit` on the RTL of the commit in
 its last column. From 09f3c36 to 34c9e3b only the formation (with its gap
 logic) and the checker changed, so the other rows hold for 34c9e3b as well.
-The random gap logic (`jtg_sched_gap`) has no register of its own and is
-instantiated in the formation, so it is laid out as part of `jtg_sched_form`,
-between the formation's registers, and has no row. A path that runs through
-logic on both sides of a unit boundary is timed in full only by synthesis of
-the top (see the known issues).
+The slow path and the statistics, laid out again at 34c9e3b, gave the same
+figures. The random gap logic (`jtg_sched_gap`) has no register of its own and
+is instantiated in the formation, so it is laid out as part of
+`jtg_sched_form`, between the formation's registers, and has no row. A path
+that runs through logic on both sides of a unit boundary is timed in full only
+by synthesis of the top (see the known issues).
 
 The synthesis netlist of the whole top at the smallest configuration is run
 by `make netlist-test` in the simulator, in four states from X, with the PDK's
