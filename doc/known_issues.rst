@@ -67,24 +67,24 @@ Timing and area
        -233.8 ps by the estimate, from the same register to a partial product
        of the random gap in the formation (``u_sched.u_form.f1_part_low_q``).
    * - ``jtg_sched_choice`` misses 384 MHz in layout
-     - Best figure -572.3 ps of setup slack at the slow corner on the RTL of
-       09f3c36, with the six-entry holding set, and the choice is the same at
-       34c9e3b (``make pnr PNR_UNIT=jtg_sched_choice``). The worst path runs
-       from ``hold_word_i`` to ``choice_word_o`` through 45 cells: the due
-       compares of the cell placed into the holding set this cycle, the holding
-       set's movers and the choice among the channel offers, in one cycle.
-       Synthesis of the unit gives -821.5 ps, and layout timing repair takes it
-       to -572.3 ps. The fast corner and hold are met, the router leaves no
-       fault and the routed netlist is proved equal to the RTL. On the earlier
-       four-entry holding set (80986f0) the figure was -380.6 ps, and a layout
-       that let timing repair use low-threshold cells met both corners there.
-       That setting is not the configuration of record and was not repeated.
+     - Best figure -572.3 ps of setup slack at the slow corner (``make pnr
+       PNR_UNIT=jtg_sched_choice`` on the RTL of 09f3c36, whose choice is that
+       of 34c9e3b, with the six-entry holding set). The worst path runs from
+       ``hold_word_i`` to ``choice_word_o`` through 45 cells: the due compares
+       of the cell placed into the holding set this cycle, the holding set's
+       movers and the choice among the channel offers, in one cycle. Synthesis
+       of the unit gives -821.5 ps, and layout timing repair takes it to -572.3
+       ps. The fast corner and hold are met, the router leaves no fault and the
+       routed netlist is proved equal to the RTL. On the earlier four-entry
+       holding set (80986f0) the figure was -380.6 ps, and a layout that let
+       timing repair use low-threshold cells met both corners there. That
+       setting is not the configuration of record and was not repeated.
    * - ``jtg_sched_wheel`` does not route clean
      - The layout on the RTL of 09f3c36, whose wheel is that of 34c9e3b (``make
        pnr PNR_UNIT=jtg_sched_wheel``), left 5,443 router DRC violations after
        the router's eight rounds, 5,118 of them on M4, mostly metal spacing,
-       end-of-line rules and shorts. Every fault lies over one of its 56
-       register-file macros or within 2 um of one. The extraction of the final
+       end-of-line rules and shorts. All but 8 of the 5,443 lie over one of its
+       56 register-file macros or within 2 um of one. The extraction of the final
        report then refused the layout, so it gives no timing. Global routing
        left 86 gcell edges over capacity, 80 of them on M6. The routed netlist
        is proved equal to the RTL (``make pnr-equiv

@@ -117,10 +117,10 @@ a minimum and a maximum input or output delay.
 The block is far larger than the 40,000 cells that one layout takes. Even the
 smallest configuration (`NUM_PORTS` 2, `FLOWS_PER_PORT` 64, `WINDOW` 32)
 synthesizes to 699,386 cells (`make netlist-test` on the RTL of 34c9e3b), so
-the block is laid out unit by unit at that configuration, from the same
-config and SDC. A unit's ports get the same budget as the top's ports. The
-scheduler (245,566 cells by `make pnr-synth PNR_UNIT=jtg_sched`) is laid out
-by its parts. `make pnr` fails unless every net is routed, the router leaves no DRC
+the block is laid out unit by unit at that configuration, from the same config
+and SDC. A unit's ports get the same budget as the top's ports. The scheduler
+(245,566 cells by `make pnr-synth PNR_UNIT=jtg_sched`) is laid out by its
+parts. `make pnr` fails unless every net is routed, the router leaves no DRC
 violation and no setup or hold slack is negative at either corner.
 `scripts/pnr_report.py` reads the figures from the flow's reports.
 
