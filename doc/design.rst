@@ -550,10 +550,16 @@ have their own write enables, so the table write, the drop and the start
 sequencer never share a port of one field.
 
 The flow RAM has one read and one write port. The formation write-back in F2 has
-the write port first. A flow write is performed only in a cycle without an F2
-write and without a pending enable, so ``w`` moves later and the register slave
-holds ``BVALID`` until then. F2 writes in at most two consecutive cycles (a
-successor and an enabled first cell), so the wait is short. The enable holds a
+the write port first, except against a flow write to the flow in F2. That write
+is performed and the write-back is dropped, because the cell in F2 was formed
+from the old entry and is stale. This keeps ``w`` fixed when a replacement is
+placed and chosen in the cycle of a write to its flow. A write to another flow is
+performed only in a cycle without an F2 write and without a pending enable, so
+``w`` moves later and the register slave holds ``BVALID`` until then. F2 writes
+in at most two consecutive cycles (a successor and an enabled first cell), so the
+wait is short. The write also zeroes the flow's slip counters. The builder
+reports a first beat accepted in ``w`` in ``w + 1``, and the zeroing waits for that
+report's update, so the cell is counted before the zeroing. The enable holds a
 single flow. During the run, it is formed within two cycles of its write. An
 enable performed during the start waits for the end of the sequencer, and so
 does the next flow write. The read port serves the commit, then the run start
@@ -577,7 +583,8 @@ Sequence numbers at run stop
 A cell takes its sequence number when it is formed. At the flush every linked
 flow whose cell is not stale sets a given-back bit, except the flow in F1, whose
 formation is killed before it writes back, and a flow whose enable is pending.
-The flow in F2 sets it too, because its write-back is kept. The next formation
+The flow in F2 sets it too, because its write-back is kept, unless a flow write
+to it takes the write port in that cycle. The next formation
 of the flow uses ``next_seq - 1`` and writes ``next_seq`` back unchanged, and a
 table read of the next sequence subtracts the bit. The bit is cleared by that
 formation, by a write of the flow's entry and by the initialization sweep.

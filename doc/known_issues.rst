@@ -99,14 +99,6 @@ Function
 
    * - Issue
      - Reason
-   * - A cell formed before a flow write and chosen in the cycle of the write
-       is sent
-     - A replacement formed from the old entry in the cycle after a drop, and
-       placed and chosen in the cycle in which a second write to the flow is
-       performed, is sent with the old entry's length and sequence number,
-       where the specification drops it as a cell of the old entry. A write in the choice cycle of a cell
-       that waited in the wheel queue drops it as specified.
-       ``test_top_sched_hazards`` fails in ``WritesAtTheChoice``.
    * - A first cell due before run cycle 0 leaves a wheel turn late
      - A flow enabled twelve or more cycles before run cycle 0, once the run
        start has placed its flows, gets ``I_0 = w + 2 + offset``. With a small
@@ -172,7 +164,9 @@ Verification
        takes it from the second cell of the enabled flow and requires only that
        it lies between the ``TBL_CMD`` write and the read that finds the table
        idle. In the current build the write is performed four cycles after the
-       cycle in which the ``TBL_CMD`` write is accepted.
+       cycle in which the ``TBL_CMD`` write is accepted, or later when a
+       formation of another flow of the port writes its state back in that
+       cycle or an enable is pending. No top-level test meets that wait.
        ``test_top_sched_hazards`` (``WritesAtTheChoice``) and
        ``test_top_start_writes`` measure this delay with an enable of an idle
        flow and give the model every other write at that delay, because the

@@ -514,10 +514,15 @@ module jtg_sched_form
     f2_ramp = f2_ramp_limited ? f2_ramp_limit_q : f2_ramp_sum_q[GapBits-1:0];
   end
 
-  // Table writes take the write port when no write-back needs it. A write also waits while an
-  // enable is pending, because the enable holds one flow only and forms from the entry it wrote.
-  assign table_write_go = table_pending_q && table_write_q && !f2_valid_q && !sweep_i &&
-      !enable_pending_q;
+  // Table writes take the write port when no write-back of another flow needs it. A write to
+  // the flow in F2 goes first and drops its write-back, because that cell was formed from the old
+  // entry and is stale. A write also waits while an enable is pending, because the enable holds
+  // one flow only and forms from the entry it wrote.
+  logic f2_write_back;
+
+  assign table_write_go = table_pending_q && table_write_q && !sweep_i && !enable_pending_q &&
+      (!f2_valid_q || table_flow_q == f2_flow_q);
+  assign f2_write_back = f2_valid_q && !f2_kill_q && !table_write_go;
 
   always_comb begin
     table_word.setup                = table_setup_q;
@@ -537,12 +542,12 @@ module jtg_sched_form
       flow_write      = 1'b1;
       flow_write_addr = sweep_flow_i;
       flow_write_data = '0;
-    end else if (f2_valid_q) begin
-      flow_write = !f2_kill_q;
     end else if (table_write_go) begin
       flow_write      = 1'b1;
       flow_write_addr = table_flow_q;
       flow_write_data = table_word;
+    end else if (f2_valid_q) begin
+      flow_write = !f2_kill_q;
     end
   end
 
@@ -618,7 +623,7 @@ module jtg_sched_form
     if (enable_pending_q) begin
       give_back[enable_flow_q] = 1'b0;
     end
-    if (f2_valid_q && !f2_kill_q) begin
+    if (f2_write_back) begin
       give_back[f2_flow_q] = 1'b1;
     end
   end

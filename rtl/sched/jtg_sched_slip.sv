@@ -135,8 +135,20 @@ module jtg_sched_slip
     end
   end
 
-  // the update owns the write port, a zeroing waits for a free cycle
-  assign zero_go = zero_pending_q && !update_q && !sweep_i;
+  // The update owns the write port, and a zeroing waits for a free cycle. An accept reported in
+  // the cycle after the zero request is of a first beat accepted in the cycle of the write, which
+  // is counted before the zeroing, so the zeroing waits for its update as well.
+  logic zero_new_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zero_new_q <= 1'b0;
+    end else begin
+      zero_new_q <= zero_i;
+    end
+  end
+
+  assign zero_go = zero_pending_q && !update_q && !sweep_i && !(zero_new_q && accept_i);
 
   always_comb begin
     write      = 1'b0;

@@ -114,6 +114,7 @@ class Model:
         self.written_back = {}
         self.enable_waits = set()
         self.performed = []
+        self.written_in = {}
         self.start_at = None
 
     def reset_queues(self):
@@ -134,6 +135,7 @@ class Model:
             setattr(new, name, getattr(old, name))
         self.flows[new.index] = new
         self.slips[new.index] = [0, 0, 0, 0]
+        self.written_in[new.index] = c
         if old.linked:
             new.stale = True
         elif self.running and new.enable and not self.start_pending(new.index, c):
@@ -154,30 +156,33 @@ class Model:
         """Start formation or enabling after the choice of cycle c."""
         # a choice or a drop takes the formation slot, even a drop that forms nothing
         taken = expected is not None
-        formed = taken and (not expected[1] or self.flows[expected[0].flow].enable)
+        formed = None
+        if taken and (not expected[1] or self.flows[expected[0].flow].enable):
+            formed = expected[0].flow
         if self.start_at is not None and 0 <= c - self.start_at - 2 < self.flows_per_port:
             flow = self.flows[c - self.start_at - 2]
             if flow.enable:
                 self.place(self.form(flow, "start", flow.offset << FRAC_BITS), c, wheel=True)
             taken = True
-            formed = flow.enable
+            formed = flow.index if flow.enable else None
         waiting = []
         for index, c_write in self.enables:
             if c_write < c and not taken:
                 self.to_form.append((index, "enable", (c_write + 2 + self.flows[index].offset) << FRAC_BITS))
                 taken = True
-                formed = self.flows[index].enable
+                formed = index if self.flows[index].enable else None
             else:
                 waiting.append((index, c_write))
         self.enables = waiting
         if waiting:
             self.enable_waits.add(c + 1)
         self.written_back[c + 2] = formed
-        # a flow write waits while a formation writes its state back or an enable waits
+        # a flow write waits while a formation of another flow writes its state back or an enable waits
         unresolved = []
         for requested, flow in self.requests:
             performed = requested + 1
-            while performed <= c + 1 and (self.written_back.get(performed) or performed in self.enable_waits):
+            while performed <= c + 1 and (self.written_back.get(performed) not in (None, flow.index)
+                                          or performed in self.enable_waits):
                 performed += 1
             if performed <= c + 1:
                 self.writes[performed].append(flow)
@@ -302,7 +307,8 @@ class Model:
         """Returns (cell, dropped) or None."""
         if self.staged is not None and self.staged[1] == c:
             cell = self.staged[0]
-            self.accepts[c + 1].append((cell.flow, c - cell.due))
+            # a first beat accepted in the cycle of a write to its flow is counted before the zeroing
+            self.accepts[c + 1].append([cell.flow, c - cell.due, self.written_in.get(cell.flow) == c])
             self.staged = None
         if not self.running or quiesced or not self.ready or self.last_choice == c - 1:
             return None
@@ -334,13 +340,17 @@ class Model:
         self.choices.append((c, cell.flow, cell.due, start))
         return cell, False
 
+    def count_slip(self, flow, slip):
+        record = self.slips[flow]
+        record[0] = min(record[0] + (slip != 0), MASK32)
+        record[1] = min(record[1] + slip, MASK32)
+        record[2] = max(record[2], min(slip, MASK32))
+        record[3] = min(record[3] + 1, MASK32)
+
     def accept(self, c):
-        for flow, slip in self.accepts.pop(c, []):
-            record = self.slips[flow]
-            record[0] = min(record[0] + (slip != 0), MASK32)
-            record[1] = min(record[1] + slip, MASK32)
-            record[2] = max(record[2], min(slip, MASK32))
-            record[3] = min(record[3] + 1, MASK32)
+        for flow, slip, counted in self.accepts.pop(c, []):
+            if not counted:
+                self.count_slip(flow, slip)
             return flow, slip
         return None
 

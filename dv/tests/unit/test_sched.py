@@ -413,3 +413,33 @@ async def test_write_in_formation_cycle(dut):
                       5: [(675, 675), (773, 775)]}, chosen
     assert bench.drops_expected == [] and dut.drops_o.value.to_unsigned() == 5
     dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_write_at_placed_choice(dut):
+    """A write performed in the cycle a replacement is placed and chosen drops that replacement.
+
+    Flow 6 is written in 451 and its cell due 500 is dropped in 498. The replacement, formed in 499
+    from that entry, is placed in 500 and moves to the late queue at once. The second write is
+    performed in 500, the cycle of its placement and choice, although the replacement writes its
+    flow state back then, so the replacement is dropped and a cell of the second entry (64 bytes,
+    sequence 2075) is chosen in 502. Flow 8 is written in 250, the cycle its first beat is
+    accepted and its successor is placed. That cell is counted before the slip counters are
+    zeroed, and they count the replacement of the successor, sent two cycles late, and three
+    cells on time.
+    """
+    bench = await setup(dut, {0: Profile(CONSTANT, 64, 100 * ONE), 1: Profile(CONSTANT, 128, 100 * ONE)})
+    await bench.set_flow(Flow(6, channel=6, offset=500))
+    await bench.set_flow(Flow(8, channel=0, offset=250))
+    await bench.start(full_credit())
+    bench.actions[249].append(bench.write_live(Flow(8, channel=0, seq=30)))
+    bench.actions[450].append(bench.write_live(Flow(6, channel=6, profile=1, seq=1075)))
+    bench.actions[499].append(bench.write_live(Flow(6, channel=6, profile=0, seq=2075)))
+    await bench.run(700)
+    assert bench.model.performed == [(250, 8), (451, 6), (500, 6)], bench.model.performed
+    chosen = [(c, due) for c, index, due, _ in bench.model.choices if index == 6][:2]
+    assert chosen == [(502, 500), (598, 600)], chosen
+    assert bench.drops_expected == [] and dut.drops_o.value.to_unsigned() == 3
+    assert bench.model.slips[8] == [1, 2, 2, 4], bench.model.slips[8]
+    await bench.check_slips([8])
+    dut._log.info("checked %d choices", bench.checked)
