@@ -410,7 +410,11 @@ formed yet changes only the entry and starts no enable. A later write acts as
 during the run. It finds a placed flow linked and marks it stale, or it enables
 a flow that was disabled in its turn, and that enable's formation takes the
 first free slot, ``n + FLOWS_PER_PORT + 2`` at the earliest, so the cell is
-placed in run cycle ``-12`` or later.
+placed in run cycle ``-12`` or later. Such a cell can be due before cycle 0 and
+still be placed in a fine slot, from slot ``-4`` on (eight cycles after ``-12``).
+The scanner therefore starts with slot ``-4`` in run cycle ``-10``, after the
+sequencer's last placement in ``-13``, and no slot that a placement can reach is
+passed before it is written.
 
 Offers and starvation
 ~~~~~~~~~~~~~~~~~~~~~

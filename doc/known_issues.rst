@@ -99,16 +99,6 @@ Function
 
    * - Issue
      - Reason
-   * - A first cell due before run cycle 0 leaves a wheel turn late
-     - A flow enabled twelve or more cycles before run cycle 0, once the run
-       start has placed its flows, gets ``I_0 = w + 2 + offset``. With a small
-       offset that cell is due before cycle 0 but eight or more cycles after
-       its placement, so it is placed in a fine slot. The scan starts at slot 0
-       in run cycle -6 and passes that slot, which it reads only one turn of
-       the fine wheel (1,024 cycles) later, and the cell is then merged with
-       the due of that slot. Without its rule on flow writes,
-       ``jtg_sched_list`` fails ``ListFineAhead`` in step 19. No test enables a
-       flow in those cycles.
    * - The checker bank does not take the statistics hold
      - ``jtg_stats`` raises ``update_hold_o`` once 58 updates wait in its
        displaced-update queue, and the top leaves it unconnected. Within the
@@ -176,7 +166,9 @@ Verification
        start is not checked
      - ``test_top_start_writes`` makes such a
        cell due at least 140 cycles into the run, with nothing else due near it,
-       so its emission does not depend on that cycle.
+       so its emission does not depend on that cycle. Its case
+       ``EnableDueBeforeZero`` sends a cell due in run cycle ``-3``, which the
+       rule places in a fine slot in ``-12``.
    * - The scheduler list proof is bounded to 26 cycles
      - At four flows, two channels, a 32-slot fine wheel and 33-bit run
        cycles, 26 cycles reach the run start, coarse migrations and two

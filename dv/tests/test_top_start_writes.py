@@ -261,3 +261,39 @@ class RewritesDuringStart(StartWriteTest):
         for plan in self.PLAN:
             await self.run_with_writes(plan)
         await self.finish(["rewrite"])
+
+
+@pyuvm.test()
+class EnableDueBeforeZero(StartWriteTest):
+    """An enable performed in run cycle -15, after the start has passed its flow, with start offset 10.
+
+    The first cell is due in run cycle -3 and placed in -12, eight cycles ahead of its due, so it
+    takes a fine slot of a cycle before 0 and must leave in its due cycle, as in the model.
+    """
+
+    async def scenario(self):
+        await self.prepare()
+        await self.calibrate()
+        side = self.env.flows_per_port
+        flow = side - 8
+        for other, config in sorted(self.entries.items()):
+            if other != flow and config.enable:
+                await self.timed_write(other, FlowConfig(enable=False, tag=other, channel=other % 8))
+        await self.timed_write(flow, FlowConfig(enable=False, tag=flow, channel=flow % 8))
+
+        fire = self.cycle + START_AHEAD
+        time = self.env.timebase.time(fire)
+        await self.regs.write64("START_TIME_LO", time)
+        bvalid = await self.regs.control("ARM_START")
+        fired = self.env.timebase.fire_cycle(bvalid, time)
+        self.scoreboard.expect(fired == fire, f"start fires in cycle {fired}, wanted in {fire}")
+        self.model.schedule_start(fired)
+        n0 = fired + side + 16
+        entry = FlowConfig(enable=True, tag=flow, channel=flow % 8, start_offset=10, initial_seq=700)
+        write = await self.timed_write(flow, entry, at=n0 - 15 - self.lead)
+        write.update(kind="enable", fire=fired)
+        await self.bench.wait_cycle(n0 + 200)
+        stop = await self.stop_run(self.cycle + 20)
+        await self.bench.wait_cycle(stop + 1)
+        await self.regs.wait_status_clear("RUNNING", limit=side + 2000)
+        await self.finish([])

@@ -44,6 +44,10 @@ module jtg_sched
   localparam int unsigned LinkWrites = WheelLinks + NumChannels + MoveLinks;
   localparam int unsigned LinkReads = 2;
   localparam cycle_t StartCycle = cycle_t'(1) - cycle_t'(FLOWS_PER_PORT) - cycle_t'(StartDelayExtra);
+  // An enable after the start is placed from run cycle 4 - StartDelayExtra on, and a cell due
+  // PlacementThreshold later goes to a fine slot, so the scan starts with that slot.
+  localparam cycle_t ScanFirstSlot = cycle_t'(4) + cycle_t'(PlacementThreshold) -
+      cycle_t'(StartDelayExtra);
   localparam logic [15:0] FlowBase = 16'(PORT * FLOWS_PER_PORT);
 
   // initialization sweep of the tables
@@ -73,7 +77,7 @@ module jtg_sched
   assign start = events_i.start && state_q == RunIdle && init_done_i && !sweep;
   assign live  = state_q == RunPlace || state_q == RunLive;
   assign clear = state_q == RunFlush;
-  assign scan  = live && !cycle_lt(run_cycle_q, -cycle_t'(ScanLead));
+  assign scan  = live && !cycle_lt(run_cycle_q + cycle_t'(ScanLead), ScanFirstSlot);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

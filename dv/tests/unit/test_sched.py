@@ -443,3 +443,22 @@ async def test_write_at_placed_choice(dut):
     assert bench.model.slips[8] == [1, 2, 2, 4], bench.model.slips[8]
     await bench.check_slips([8])
     dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_enable_due_before_zero(dut):
+    """A flow enabled just after the run start's turn gets a fine slot before run cycle 0.
+
+    Flow 20 is enabled in run cycle -15 with offset 10, so its first cell is due in -3 and placed
+    in -12, eight cycles ahead of its due, in a fine slot. The scan reads that slot in -9 and the
+    cell is chosen in -5.
+    """
+    bench = await setup(dut, {0: Profile(CONSTANT, 64, 100 * ONE)})
+    await bench.set_flow(Flow(1, channel=1, offset=40))
+    bench.actions[-16].append(bench.write_live(Flow(20, channel=2, offset=10, seq=7)))
+    await bench.start(full_credit())
+    await bench.run(300)
+    assert bench.model.performed == [(-15, 20)], bench.model.performed
+    chosen = [(c, due) for c, index, due, _ in bench.model.choices if index == 20][:2]
+    assert chosen == [(-5, -3), (95, 97)], chosen
+    dut._log.info("checked %d choices", bench.checked)
