@@ -390,28 +390,32 @@ async def test_write_in_formation_cycle(dut):
     Flow 2 is chosen in 98 and rewritten in 99, when its next cell is formed. That cell is
     dropped in 198, its replacement is formed in 199 and a second write in 199 makes it stale too.
     Flow 3 is dropped in 348 and written again in that cycle, so its replacement is kept. Flow 4
-    is enabled in 401 and written again in 403, when its first cell is formed. Flow 5 is written
-    in 673, the cycle its cell is chosen, so that cell is dropped.
+    is enabled in 401, the disabled flow 7 is dropped in 402 and takes that formation slot, and
+    flow 4 is written again in 404, when its first cell is formed. Flow 5 is written in 673, the
+    cycle its cell is chosen, so that cell is dropped.
     """
     bench = await setup(dut, {0: Profile(CONSTANT, 64, 100 * ONE)})
     await bench.set_flow(Flow(2, channel=2, offset=100))
     await bench.set_flow(Flow(3, channel=3, offset=250))
     await bench.set_flow(Flow(5, channel=5, offset=675))
+    await bench.set_flow(Flow(7, channel=7, offset=404))
     await bench.start(full_credit())
     bench.actions[98].append(bench.write_live(Flow(2, channel=2, offset=1, seq=20)))
     bench.actions[198].append(bench.write_live(Flow(2, channel=2, offset=2, seq=40)))
     bench.actions[260].append(bench.write_live(Flow(3, channel=3, offset=3, seq=60)))
     bench.actions[347].append(bench.write_live(Flow(3, channel=3, offset=4, seq=80)))
+    bench.actions[380].append(bench.write_live(Flow(7, enable=False, channel=7)))
     bench.actions[400].append(bench.write_live(Flow(4, channel=4, offset=20, seq=100)))
-    bench.actions[402].append(bench.write_live(Flow(4, channel=4, offset=30, seq=120)))
+    bench.actions[403].append(bench.write_live(Flow(4, channel=4, offset=30, seq=120)))
     bench.actions[672].append(bench.write_live(Flow(5, channel=5, offset=5, seq=140)))
     await bench.run(800)
-    performed = [(99, 2), (199, 2), (261, 3), (348, 3), (401, 4), (403, 4), (673, 5)]
+    performed = [(99, 2), (199, 2), (261, 3), (348, 3), (381, 7), (401, 4), (404, 4), (673, 5)]
     assert bench.model.performed == performed, bench.model.performed
     chosen = {flow: [(c, due) for c, index, due, _ in bench.model.choices if index == flow][:2] for flow in (2, 3, 4, 5)}
     assert chosen == {2: [(98, 100), (202, 200)], 3: [(248, 250), (350, 350)], 4: [(423, 423), (521, 523)],
                       5: [(675, 675), (773, 775)]}, chosen
-    assert bench.drops_expected == [] and dut.drops_o.value.to_unsigned() == 5
+    assert 7 not in [index for _, index, _, _ in bench.model.choices]
+    assert bench.drops_expected == [] and dut.drops_o.value.to_unsigned() == 6
     dut._log.info("checked %d choices", bench.checked)
 
 
