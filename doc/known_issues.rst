@@ -174,9 +174,12 @@ Verification
        cycles, 26 cycles reach the run start, coarse migrations and two
        commits, but not a flush after a commit, a second run after commits or
        a wrap of either wheel (Formal proofs, section Limits). The proof also
-       assumes no flow write before the scan runs. Each of its eight tasks
-       takes 40 s to 54 s of processor time, and took up to 205 s of the 480 s
-       limit on a machine loaded about four times over (``make formal``).
+       takes no flow write from the run start until the scan runs, although the
+       unit allows them. With flow writes in every cycle its tasks had reached
+       only 23 cycles after 25 minutes on a machine loaded about twice over,
+       far past the 480 s limit. Each of its nine tasks takes 63 s to 140 s of
+       processor time, and took up to 285 s of the 480 s limit on a machine
+       loaded about one and a half times over (``make formal``).
    * - No wait bound of one cell is proved
      - The emission rule lets every cell due no later than a waiting one go
        first, and a gap below one cycle gives a flow many such cells in a row,

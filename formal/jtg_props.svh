@@ -21,6 +21,14 @@
 `define JTG_REQUIRE(name, expr) `JTG_PROVE(name, expr)
 `endif
 
+// A narrowing that the unit does not need, taken only to keep a proof within
+// its time limit: assumed in a proof and not checked in simulation.
+`ifdef FORMAL
+`define JTG_NARROW(name, expr) `JTG_REQUIRE(name, expr)
+`else
+`define JTG_NARROW(name, expr)
+`endif
+
 // A free choice: any value in a proof, a random one in simulation
 // (one in eight set) so that every run still tracks many entries.
 `ifdef FORMAL

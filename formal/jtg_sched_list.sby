@@ -6,6 +6,7 @@ coarse
 fine
 placed
 taken
+holds
 heads
 
 [options]
@@ -32,8 +33,10 @@ fine: chformal -assert -remove t:$check c:*ListFineAhead %d c:*ListScannedOnTime
 fine: select -assert-count 5 t:$check r:FLAVOR=assert %i
 placed: chformal -assert -remove t:$check c:*ListPlaced* %d c:*ListMovedFromHold %d c:*ListHoldEntry %d
 placed: select -assert-count 4 t:$check r:FLAVOR=assert %i
-taken: chformal -assert -remove t:$check c:*ListTakenWhereHeld %d c:*ListPopIsChoice %d c:*ListWheelHolds %d c:*ListLateHolds %d
-taken: select -assert-count 4 t:$check r:FLAVOR=assert %i
+taken: chformal -assert -remove t:$check c:*ListTakenWhereHeld %d c:*ListPopIsChoice %d
+taken: select -assert-count 2 t:$check r:FLAVOR=assert %i
+holds: chformal -assert -remove t:$check c:*ListWheelHolds %d c:*ListLateHolds %d
+holds: select -assert-count 2 t:$check r:FLAVOR=assert %i
 heads: chformal -assert -remove c:*ListChoiceNotIdle c:*ListHeadNotPassed c:*ListCount c:*ListEnabledLinked c:*ListIdleEmpty c:*ListLinkedHeld c:*ListHeldOrForming c:*ListCoarse* c:*ListMigrating c:*ListLandsOnce c:*ListFineAhead c:*ListScannedOnTime c:*ListMerge* c:*ListPlaced* c:*ListMovedFromHold c:*ListHoldEntry c:*ListTakenWhereHeld c:*ListPopIsChoice c:*ListWheelHolds c:*ListLateHolds
 
 [files]

@@ -146,10 +146,9 @@ module jtg_sched_list_props
   `JTG_REQUIRE(ListGapsInReach, !table_profile_write || gaps_within)
   `JTG_REQUIRE(ListOffsetInReach, !table_flow_write || (32'(data[2*AxilDataBits+:18]) < Reach))
 
-  // Flow writes wait for the scan. During the run start a flow enabled ahead
-  // of its formation slot is linked twice, and later a first cell due before
-  // run cycle 0 goes to a fine slot that the scan has passed.
-  `JTG_REQUIRE(ListNoWriteBeforeScan, !(table_flow_write && (start || (live && !scan))))
+  // Flow writes wait for the scan, to keep the tasks within their time limit.
+  // With writes in every cycle they had reached only 23 cycles after 25 minutes.
+  `JTG_NARROW(ListNoWriteBeforeScan, !(table_flow_write && (start || (live && !scan))))
   `JTG_REQUIRE(ListPlannedInReach, !choose || cycle_le(planned_free_i, planned_limit))
 
   // the tracked flow changes only while no run holds a cell
