@@ -100,29 +100,9 @@ Timing and area
 Function
 --------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Issue
-     - Reason
-   * - A cell formed before a flow write and chosen in the cycle of the write
-       is sent
-     - A replacement formed from the old entry in the cycle after a drop, and
-       placed and chosen in the cycle in which a second write to the flow is
-       performed, is sent with the old entry's length and sequence number,
-       where the specification drops it as a cell of the old entry. A write in the choice cycle of a cell
-       that waited in the wheel queue drops it as specified.
-       ``test_top_sched_hazards`` fails in ``WritesAtTheChoice``.
-   * - A first cell due before run cycle 0 leaves a wheel turn late
-     - A flow enabled twelve or more cycles before run cycle 0, once the run
-       start has placed its flows, gets ``I_0 = w + 2 + offset``. With a small
-       offset that cell is due before cycle 0 but eight or more cycles after
-       its placement, so it is placed in a fine slot. The scan starts at slot 0
-       in run cycle -6 and passes that slot, which it reads only one turn of
-       the fine wheel (1,024 cycles) later, and the cell is then merged with
-       the due of that slot. Without its rule on flow writes,
-       ``jtg_sched_list`` fails ``ListFineAhead`` in step 19. No test enables a
-       flow in those cycles.
+No functional fault of the current build is known. Every failing case found
+by the tests and proofs has been fixed, and ``dv/known_failing.txt`` lists no
+test.
 
 Verification
 ------------
@@ -172,7 +152,9 @@ Verification
        takes it from the second cell of the enabled flow and requires only that
        it lies between the ``TBL_CMD`` write and the read that finds the table
        idle. In the current build the write is performed four cycles after the
-       cycle in which the ``TBL_CMD`` write is accepted.
+       cycle in which the ``TBL_CMD`` write is accepted, or later when a
+       formation of another flow of the port writes its state back in that
+       cycle or an enable is pending. No top-level test meets that wait.
        ``test_top_sched_hazards`` (``WritesAtTheChoice``) and
        ``test_top_start_writes`` measure this delay with an enable of an idle
        flow and give the model every other write at that delay, because the
@@ -182,15 +164,20 @@ Verification
        start is not checked
      - ``test_top_start_writes`` makes such a
        cell due at least 140 cycles into the run, with nothing else due near it,
-       so its emission does not depend on that cycle.
+       so its emission does not depend on that cycle. Its case
+       ``EnableDueBeforeZero`` sends a cell due in run cycle ``-3``, which the
+       rule places in a fine slot in ``-12``.
    * - The scheduler list proof is bounded to 26 cycles
      - At four flows, two channels, a 32-slot fine wheel and 33-bit run
        cycles, 26 cycles reach the run start, coarse migrations and two
        commits, but not a flush after a commit, a second run after commits or
        a wrap of either wheel (Formal proofs, section Limits). The proof also
-       assumes no flow write before the scan runs. Each of its eight tasks
-       takes 40 s to 54 s of processor time, and took up to 205 s of the 480 s
-       limit on a machine loaded about four times over (``make formal``).
+       takes no flow write from the run start until the scan runs, although the
+       unit allows them. With flow writes in every cycle its tasks had reached
+       only 23 cycles after 25 minutes on a machine loaded about twice over,
+       far past the 480 s limit. Each of its nine tasks takes 63 s to 140 s of
+       processor time, and took up to 285 s of the 480 s limit on a machine
+       loaded about one and a half times over (``make formal``).
    * - No wait bound of one cell is proved
      - The emission rule lets every cell due no later than a waiting one go
        first, and a gap below one cycle gives a flow many such cells in a row,
