@@ -26,12 +26,15 @@ Timing and area
        store per port are not. Three attempts were made: a flattened choice
        compare (-2,077.5 ps), the split formation (-1,534.3 ps) and the
        registered queue heads on top of it (-1,481.5 ps). The current build,
-       with the run start and burst position fixes, gives -1,657.7 ps
-       (-547.5 ps by the estimate, 319,453 cells) with the same worst path
-       through the choice into the formation. Paths inside untouched units
-       moved as well (``u_slip`` from -49.4 ps to -182.5 ps), because with the
-       clock out of reach synthesis aims at a relaxed period and its netlist
-       shifts with small changes.
+       with the run start, burst position and flow write fixes, gives
+       -2,786.6 ps by the timing report and -555.4 ps by the estimate (320,180
+       cells), from the run cycle register through the choice and the commit
+       into the random gap's partial products, 71 cells. The fixes added one
+       flow compare to the commit, and the estimate moved by 43 ps against the
+       best build. The timing report moves far more between builds, also in
+       units the fixes did not touch (the wheel from -519.9 ps to -1,568.6 ps),
+       because with the clock out of reach synthesis aims at a relaxed period
+       and its netlist shifts with small changes.
    * - Builder and credit manager paths fail in the whole design
      - The scheduler's descriptor valid and consume outputs come from its
        one-cycle choice without a register, so the builder's staged slot and

@@ -1,7 +1,8 @@
 # Jasmine-TG
 
 Jasmine-TG is a cell-fabric traffic generator and analyzer. It sends cells from
-4,096 tagged flows on eight 256-bit AXI4-Stream link ports at 384 MHz, paced by
+4,096 tagged flows on eight 256-bit AXI4-Stream link ports, designed for a
+384 MHz clock, paced by
 per-flow profiles under credit flow control, and classifies every arriving cell at
 line rate as in order, reordered, duplicate or beyond the window, with per-flow
 loss, payload bit errors and latency against a 64-bit time base in units of
@@ -10,6 +11,26 @@ loss, payload bit errors and latency against a 64-bit time base in units of
 The ports, registers, cell format and every rule the testbench checks are
 specified in [doc/interface.rst](doc/interface.rst). The register header for
 software is [sw/jtg_regs.h](sw/jtg_regs.h).
+
+## Release
+
+This is release 1.0. Every unit and feature of the requirements is built and
+checked at the top level, and no data corruption or hang is known. Two
+targets are missed, and [doc/known_issues.rst](doc/known_issues.rst) lists
+them with their best figures:
+
+* The 384 MHz clock. The flow scheduler chooses among its queue heads in one
+  cycle, and misses by 1,481.5 ps at best for one port's scheduler, by 2,786.6 ps
+  in the current build (`make synth-unit UNIT=jtg_sched`). Every other unit meets the clock on its own by
+  the synthesis estimate. The block runs at 384 MHz only once the choice is
+  split over two cycles, as the design manual describes.
+* A clean layout of every unit. The scheduler's choice misses the slow corner
+  and its wheel leaves router DRC faults (`make pnr`). Every other unit is laid
+  out with no fault and positive slack at both corners.
+
+The scheduler's list invariant is proved to a bound of 26 cycles only, at a
+small size and with flow writes held off until the scan runs
+([formal/](formal/README.rst)).
 
 ## Block diagram
 
@@ -174,6 +195,8 @@ machine.
 | Eight ports, back-to-back 64-byte cells, one cell in eight misdelivered, no overrun, no unclassified cell | met on the default configuration, with aligned bursts | `make test` (`test_top_rx_misdelivery`) |
 | Every latency equal to the model's to the 2^-16 ns unit, including across a step | met | `make test` (`test_top_latency`, `test_top_rx_classes`) |
 | A cell lagging its due by more than 2^31 cycles is still ordered and sent correctly | the scheduler's due compares proved exact for any two run cycles less than 2^47 apart, across 2^47 and 2^48 | `make formal` (`jtg_sched_compare`) |
+| The slow path moves records in arrival order to their own bank, loses and duplicates none, and delivers each within its bound | full proof by k-induction at 2 ports and 2 flows a port | `make formal` (`jtg_slowpath`) |
+| Every enabled flow is linked exactly once in the scheduler, none is lost or linked twice, and a due offer with credit is committed | bounded proof to 26 cycles at 4 flows, 2 channels and a 32-slot fine wheel, with flow writes held off until the scan runs | `make formal` (`jtg_sched_list`) |
 | Line and branch coverage at least 90%, every cover point of the test plan hit | 99.9% of lines (2,883 of 2,886), 99.4% of branches (1,059 of 1,065), 23 of 23 cover points | `make coverage` in `.ci/run`, every case of its list |
 | RTL mutants killed by the named test | 27 of 30 killed, 2 proved equivalent (`verifier.01`, `sched.05`), 1 waived as equivalent (`sched.08`), none open | `make mutants` in `.ci/run`, every row |
 | Snapshot copy within 4,096 cycles | about 180 cycles (2 ports, 256 flows) and 250 cycles (default), worst 2,126 at full load on one flow in the unit test | `make test` (`test_top_rx_snapshot`, `test_stats`) |
@@ -193,7 +216,7 @@ budgets of 30 % of the cycle each.
 
 | Unit | Cells | Macros | Area (um2) | Slack, timing report (ps) | Slack, estimate (ps) | Worst path of the timing report | Slack in the whole design, timing report (ps), by `make synth` | Measured by |
 |---|---|---|---|---|---|---|---|---|
-| `jtg_sched` | 317,634 | 154 | 84,108 | -1,481.5 | -512.3 | `run_cycle_q` through the queue heads' eligibility compares and the one-cycle choice to the formation's collision flag, 48 cells | -2,177.9 | `make synth-unit UNIT=jtg_sched` |
+| `jtg_sched` | 320,180 | 154 | 84,200 | -2,786.6 | -555.4 | `run_cycle_q` through the one-cycle choice and the commit to the random gap's partial product `f1_part_high_q`, 71 cells (best build -1,481.5 ps and -512.3 ps, see the known issues) | -2,177.9 | `make synth-unit UNIT=jtg_sched` |
 | `jtg_builder` | 9,337 | 0 | 1,420 | -93.3 | 3.9 | input `tx_corr_i` to the stamp sum `stamp_time_q`, 40 cells | -1,483.6 | `make synth-unit UNIT=jtg_builder` |
 | `jtg_verifier` | 12,277 | 0 | 1,832 | 454.6 | 75.3 | `in_cell_q` to `crc_q` | 146.8 | `make synth-unit UNIT=jtg_verifier` |
 | `jtg_timebase` | 3,744 | 0 | 691 | 315.3 | 458.8 | input `arm_i` to an event's `low_reached_q` | -39.0 | `make synth-unit UNIT=jtg_timebase` |
