@@ -161,8 +161,8 @@ by `make netlist-test` in the simulator, in four states from X, with the PDK's
 cell models, on the top-level test `BackToBack64`. Every top-level test
 checks in a four-state run that the control outputs (every valid, ready and
 `irq_o`) are known from reset on. On the RTL of 34c9e3b the netlist passes
-it, control outputs included. The simulation took 27 minutes on a loaded
-machine, after 4 minutes of synthesis.
+it, control outputs included. The simulation took about 27 minutes on a
+loaded machine, after about 4 minutes of synthesis.
 
 ## Measured results
 
