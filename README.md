@@ -170,6 +170,9 @@ clock tree and the repair buffers. Each row is measured by `make pnr
 PNR_UNIT=unit` and `make pnr-equiv PNR_UNIT=unit` on the RTL of the commit in
 its last column. From 09f3c36 to 34c9e3b only the formation (with its gap
 logic) and the checker changed, so the other rows hold for 34c9e3b as well.
+After 34c9e3b the formation's flow write, the slip table's zeroing and the
+scan start at the scheduler's top changed, and the formation and slip table
+were not laid out again.
 The slow path and the statistics, laid out again at 34c9e3b, gave the same
 figures. The random gap logic (`jtg_sched_gap`) has no register of its own and
 is instantiated in the formation, so it is laid out as part of
