@@ -22,10 +22,9 @@ class StartWriteTest(JtgTest):
 
     Each run gives write k a target flow on port k mod NUM_PORTS whose index is delta away from
     the flow placed in the cycle the write is performed (n + 2 + f), and a band of run cycles of
-    its own, from 120 + BAND k on, where only that flow's cells fall due. The specification leaves
-    open the cycle in which a first cell enabled during the start is placed after the start. Such
-    a cell is due at least 140 cycles into the run, with nothing else due near it on its port,
-    so it is sent in its due cycle wherever it was placed before then.
+    its own, from 120 + BAND k on, where only that flow's cells fall due. A first cell enabled
+    during the start is due at least 140 cycles into the run, with nothing else due near it on
+    its port, so it is sent in its due cycle whatever its placement cycle.
 
     The specification gives no delay from the TBL_CMD write to the cycle a flow write is
     performed. A first run measures it with an enable of an idle flow, and every later write is
@@ -33,6 +32,8 @@ class StartWriteTest(JtgTest):
     """
 
     CYCLE_LIMIT = 60_000
+    PLAN = []
+    KIND = ""
 
     async def prepare(self):
         await self.wait_init()
@@ -165,6 +166,13 @@ class StartWriteTest(JtgTest):
         self.scoreboard.notes.append(f"calibration: performed {self.delay} cycles after the TBL_CMD handshake,"
                                      f" {self.lead} after its issue")
 
+    async def scenario(self):
+        await self.prepare()
+        await self.calibrate()
+        for plan in self.PLAN:
+            await self.run_with_writes(plan)
+        await self.finish([self.KIND])
+
     async def finish(self, kinds):
         await self.drain(quiet=100)
         board = self.scoreboard
@@ -202,8 +210,6 @@ class StartWriteTest(JtgTest):
         await self.check_credit_counts(exact=True)
 
 
-# the disables come first, because a simulator that halts on a design assertion ends the module
-# at the first write that links a flow twice
 @pyuvm.test()
 class DisablesDuringStart(StartWriteTest):
     """Disables of enabled flows whose placement falls before, in and after the write's cycle."""
@@ -213,13 +219,7 @@ class DisablesDuringStart(StartWriteTest):
         [("disable", 1), ("disable", -2)],
         [("disable", 2), ("disable", 0)],
     ]
-
-    async def scenario(self):
-        await self.prepare()
-        await self.calibrate()
-        for plan in self.PLAN:
-            await self.run_with_writes(plan)
-        await self.finish(["disable"])
+    KIND = "disable"
 
 
 @pyuvm.test()
@@ -235,13 +235,7 @@ class EnablesDuringStart(StartWriteTest):
         [("enable", 0), ("enable", 1)],
         [("enable", 2), ("enable", 0)],
     ]
-
-    async def scenario(self):
-        await self.prepare()
-        await self.calibrate()
-        for plan in self.PLAN:
-            await self.run_with_writes(plan)
-        await self.finish(["enable"])
+    KIND = "enable"
 
 
 @pyuvm.test()
@@ -254,13 +248,7 @@ class RewritesDuringStart(StartWriteTest):
         [("rewrite", 0), ("rewrite", 1)],
         [("rewrite", 2), ("rewrite", 0)],
     ]
-
-    async def scenario(self):
-        await self.prepare()
-        await self.calibrate()
-        for plan in self.PLAN:
-            await self.run_with_writes(plan)
-        await self.finish(["rewrite"])
+    KIND = "rewrite"
 
 
 @pyuvm.test()
