@@ -38,19 +38,20 @@ Timing and area
    * - Builder and credit manager paths fail in the whole design
      - The scheduler's descriptor valid and consume outputs come from its
        one-cycle choice without a register, so the builder's staged slot and
-       the credit counters miss with them (worst -1,483.6 ps and -1,425.9 ps,
-       ``make synth``). Alone, both units meet by the estimate. The split
+       the credit counters miss with them (worst -1,530.0 ps and -1,706.8 ps,
+       ``make synth``), and so does the top's descriptor register
+       (``desc_store_q``, -976.9 ps). Alone, both units meet by the estimate. The split
        choice registers these outputs and is not built.
    * - Builder stamp sum misses by the timing report at the unit's ports
      - ``make synth-unit UNIT=jtg_builder`` gives -93.3 ps from ``tx_corr_i``
        to ``stamp_time_q`` (+3.9 ps by the estimate) under the chip's 30 %
        input budget. In the chip that input comes from flops of the time base.
-   * - Checker and time base miss in the whole design
-     - ``make synth`` gives -192.3 ps in the checker (slow-path queue head to
-       the own-port queue) and -39.0 ps in the time base (``time_q`` to
-       ``cycle_ahead_q``), under the longer period that the scheduler's miss
-       makes the synthesis tool aim at. Alone both units meet (``make
-       synth-unit``).
+   * - Checker, slow path and statistics miss narrowly in the whole design
+     - ``make synth`` gives -13.1 ps in the checker (``compare_forward_q`` to
+       ``result_q``), -13.5 ps in the slow path (stage read pointer to
+       ``bank_full_q``) and -15.8 ps in the statistics (histogram bin to the
+       live count), under the longer period that the scheduler's miss makes
+       the synthesis tool aim at. Alone all three meet (``make synth-unit``).
    * - Scheduler storage is large
      - Each channel keeps its own store of tag, length and sequence (8 x
        ``FLOWS_PER_PORT`` x 57 bits a port, beside one due store of

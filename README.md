@@ -219,22 +219,22 @@ budgets of 30 % of the cycle each.
 
 | Unit | Cells | Macros | Area (um2) | Slack, timing report (ps) | Slack, estimate (ps) | Worst path of the timing report | Slack in the whole design, timing report (ps), by `make synth` | Measured by |
 |---|---|---|---|---|---|---|---|---|
-| `jtg_sched` | 320,180 | 154 | 84,200 | -2,786.6 | -555.4 | `run_cycle_q` through the one-cycle choice and the commit to the random gap's partial product `f1_part_high_q`, 71 cells (best build -1,481.5 ps and -512.3 ps, see the known issues) | -2,177.9 | `make synth-unit UNIT=jtg_sched` |
-| `jtg_builder` | 9,337 | 0 | 1,420 | -93.3 | 3.9 | input `tx_corr_i` to the stamp sum `stamp_time_q`, 40 cells | -1,483.6 | `make synth-unit UNIT=jtg_builder` |
-| `jtg_verifier` | 12,277 | 0 | 1,832 | 454.6 | 75.3 | `in_cell_q` to `crc_q` | 146.8 | `make synth-unit UNIT=jtg_verifier` |
-| `jtg_timebase` | 3,744 | 0 | 691 | 315.3 | 458.8 | input `arm_i` to an event's `low_reached_q` | -39.0 | `make synth-unit UNIT=jtg_timebase` |
-| `jtg_credit` | 23,378 | 0 | 3,013 | 394.6 | 366.0 | `return_channel_q` to a port's `next_ok_q` | -1,425.9 | `make synth-unit UNIT=jtg_credit` |
-| `jtg_control` | 39,747 | 0 | 5,414 | 982.4 | 646.3 | input `stats_table_rsp_i` to the table read data | 4.0 | `make synth-unit UNIT=jtg_control` |
-| `jtg_checker` | 8,930 | 14 | 4,865 | 328.7 | 101.6 | slow-path queue head to the write address of the own-port queue | -192.3 | `make synth-unit UNIT=jtg_checker` |
-| `jtg_slowpath` | 42,431 | 0 | 6,146 | 126.7 | 128.0 | stage read pointer to `move_record_q` | 379.9 | `make synth-unit UNIT=jtg_slowpath` |
-| `jtg_stats` | 52,642 | 58 | 24,120 | 193.2 | 19.4 | input `rx_event_i` to a port counter's snapshot `snap_q` | 51.9 | `make synth-unit UNIT=jtg_stats` |
+| `jtg_sched` | 320,180 | 154 | 84,200 | -2,786.6 | -555.4 | `run_cycle_q` through the one-cycle choice and the commit to the random gap's partial product `f1_part_high_q`, 71 cells (best build -1,481.5 ps and -512.3 ps, see the known issues) | -2,477.9 | `make synth-unit UNIT=jtg_sched` |
+| `jtg_builder` | 9,337 | 0 | 1,420 | -93.3 | 3.9 | input `tx_corr_i` to the stamp sum `stamp_time_q`, 40 cells | -1,530.0 | `make synth-unit UNIT=jtg_builder` |
+| `jtg_verifier` | 12,277 | 0 | 1,832 | 454.6 | 75.3 | `in_cell_q` to `crc_q` | 331.2 | `make synth-unit UNIT=jtg_verifier` |
+| `jtg_timebase` | 3,744 | 0 | 691 | 315.3 | 458.8 | input `arm_i` to an event's `low_reached_q` | 107.2 | `make synth-unit UNIT=jtg_timebase` |
+| `jtg_credit` | 23,378 | 0 | 3,013 | 394.6 | 366.0 | `return_channel_q` to a port's `next_ok_q` | -1,706.8 | `make synth-unit UNIT=jtg_credit` |
+| `jtg_control` | 39,747 | 0 | 5,414 | 982.4 | 646.3 | input `stats_table_rsp_i` to the table read data | 14.6 | `make synth-unit UNIT=jtg_control` |
+| `jtg_checker` | 8,930 | 14 | 4,865 | 328.7 | 101.6 | slow-path queue head to the write address of the own-port queue | -13.1 | `make synth-unit UNIT=jtg_checker` |
+| `jtg_slowpath` | 42,431 | 0 | 6,146 | 126.7 | 128.0 | stage read pointer to `move_record_q` | -13.5 | `make synth-unit UNIT=jtg_slowpath` |
+| `jtg_stats` | 52,642 | 58 | 24,120 | 193.2 | 19.4 | input `rx_event_i` to a port counter's snapshot `snap_q` | -15.8 | `make synth-unit UNIT=jtg_stats` |
 
 The builder's miss in the timing report is on an input that flops of the
 time base drive in the chip, so its 30 % budget is a unit-level artefact, and
-the estimate meets it. The unit rows of the scheduler, builder, credit manager
-and statistics were measured on this build. The other unit rows are from
-earlier builds in which those units were the same. The whole-design column is
-from one `make synth` of this build.
+the estimate meets it. The unit rows of the scheduler and the checker were
+measured on this build. The other unit rows are from earlier builds in which
+those units were the same. The whole-design column is
+from one `make synth` of this build, as is the table below.
 
 The whole design is measured by `make synth`, which writes the worst path
 ending in each unit to `build/synth/summary.txt` and
@@ -243,12 +243,12 @@ ending in each unit to `build/synth/summary.txt` and
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Cells | 3,183,857, of which 529,463 flip-flops | `make synth` |
+| Cells | 3,283,062, of which 529,773 flip-flops | `make synth` |
 | Macros | 1,808 | `make synth` |
-| Area | 940,929 um2 | `make synth` |
-| Worst slack, timing report | -2,177.9 ps, scheduler formation (`f2_flow_q`) through the choice to the random gap's partial product `f1_part_low_q` | `make synth` |
-| Worst slack, estimate | -786.6 ps, scheduler run cycle register to the partial product `f1_part_high_q` | `make synth` |
-| Failing endpoints outside the scheduler | builder (`staged_q`, worst -1,483.6 ps) and credit manager (`count_q`, worst -1,425.9 ps) on paths that start in the scheduler and reach these units through its combinational descriptor valid and consume outputs; checker (-192.3 ps) and time base (-39.0 ps) under the longer period that the scheduler's miss makes the tool aim at | `make synth` |
+| Area | 944,493 um2 | `make synth` |
+| Worst slack, timing report | -2,477.9 ps, scheduler run cycle register through the choice and the commit to the random gap's partial product `f1_part_low_q`, 81 cells | `make synth` |
+| Worst slack, estimate | -475.2 ps, scheduler run cycle register to the partial product `f1_part_high_q` | `make synth` |
+| Failing endpoints outside the scheduler | builder (`staged_due_ok_q`, worst -1,530.0 ps), credit manager (`count_q`, worst -1,706.8 ps) and the top's descriptor register (`desc_store_q`, -976.9 ps) on paths that start in the scheduler and reach them through its combinational descriptor valid and consume outputs; checker (-13.1 ps), slow path (-13.5 ps) and statistics (-15.8 ps) under the longer period that the scheduler's miss makes the tool aim at | `make synth` |
 
 Because the scheduler misses by far, the synthesis tool aims at a longer
 period for the whole design, and other paths can then miss as well. The
