@@ -182,6 +182,10 @@ Verification
        far past the 480 s limit. Each of its nine tasks takes 63 s to 140 s of
        processor time, and took up to 285 s of the 480 s limit on a machine
        loaded about one and a half times over (``make formal``).
+   * - The scheduler list proof's tasks run close to their time limit
+     - In a clean-clone CI run, beside coverage, its nine tasks took 234 s to
+       413 s of the 480 s limit of ``make formal``. A slower or busier machine
+       can stop one, which fails the run.
    * - No wait bound of one cell is proved
      - The emission rule lets every cell due no later than a waiting one go
        first, and a gap below one cycle gives a flow many such cells in a row,
