@@ -167,6 +167,33 @@ class JtgTest(uvm_test):
         await self.regs.table_write("TX_FLOW", flow, config.to_words()[:4])
         self.model.write_flow(flow, config)
 
+    async def timed_flow_write(self, flow: int, config: FlowConfig, at: int = None, written: list = None):
+        """A flow entry write with TBL_CMD issued in cycle at; returns the cycles of the issue, the
+        TBL_CMD write handshake and the first read of TBL_CMD that found it idle. With written, the
+        data words last written, a word that has not changed is not written again."""
+        regs = self.regs
+        for number, word in enumerate(config.to_words()[:4]):
+            if written is None or written[number] != word:
+                await regs.write("TBL_DATA", word, index=number)
+                if written is not None:
+                    written[number] = word
+        await regs.write("TBL_INDEX", flow)
+        if at is not None:
+            self.scoreboard.expect(self.cycle < at,
+                                   f"flow {flow}: entry write wanted in cycle {at}, ready in {self.cycle}")
+            await self.bench.wait_cycle(at)
+        issued = self.cycle
+        self.bench.write_accept_cycles.clear()
+        await regs.write("TBL_CMD", regs.map.table("TX_FLOW") | regs.map.mask("TBL_CMD", "WRITE"))
+        accepted = self.bench.write_accept_cycles[0] if self.bench.write_accept_cycles else issued
+        busy = regs.map.mask("TBL_CMD", "BUSY")
+        while True:
+            value, idle = await regs.read_timed("TBL_CMD")
+            if not value & busy:
+                break
+        self.scoreboard.expect(not value & regs.map.mask("TBL_CMD", "ERROR"), f"flow {flow}: entry write failed")
+        return issued, accepted, idle
+
     async def write_rx_flow(self, flow: int, next_seq: int):
         await self.regs.table_write("RX_FLOW", flow, [next_seq])
         self.env.analyzer.write_rx_flow(flow, next_seq)

@@ -71,29 +71,6 @@ class HazardTest(JtgTest):
         for name, count in least.items():
             self.scoreboard.expect(found[name] >= count, f"{name} met {found[name]} times, at least {count} wanted")
 
-    async def entry_write(self, flow, config, at=None):
-        """Writes a flow entry with TBL_CMD issued in cycle at; returns the cycles of the issue, the
-        TBL_CMD write handshake and the first read of TBL_CMD that found it idle."""
-        regs = self.regs
-        for number, word in enumerate(config.to_words()[:4]):
-            await regs.write("TBL_DATA", word, index=number)
-        await regs.write("TBL_INDEX", flow)
-        if at is not None:
-            self.scoreboard.expect(self.cycle < at,
-                                   f"flow {flow}: entry write wanted in cycle {at}, ready in {self.cycle}")
-            await self.bench.wait_cycle(at)
-        issued = self.cycle
-        self.bench.write_accept_cycles.clear()
-        await regs.write("TBL_CMD", regs.map.table("TX_FLOW") | regs.map.mask("TBL_CMD", "WRITE"))
-        accepted = self.bench.write_accept_cycles[0] if self.bench.write_accept_cycles else issued
-        busy = regs.map.mask("TBL_CMD", "BUSY")
-        while True:
-            value, idle = await regs.read_timed("TBL_CMD")
-            if not value & busy:
-                break
-        self.scoreboard.expect(not value & regs.map.mask("TBL_CMD", "ERROR"), f"flow {flow}: entry write failed")
-        return issued, accepted, idle
-
 
 @pyuvm.test()
 class StaleCellsAndEnables(HazardTest):
@@ -177,7 +154,7 @@ class StaleCellsAndEnables(HazardTest):
         # an enable of an idle flow gives the delay from the TBL_CMD issue to the write
         due, probe = self.PROBE
         probe_entry = self.enabled_entry(probe, 3000)
-        issued, accepted, idle = await self.entry_write(probe, probe_entry, at=n0 + due - 60)
+        issued, accepted, idle = await self.timed_flow_write(probe, probe_entry, at=n0 + due - 60)
         writes.append((probe, probe_entry, issued, accepted, idle, 3000))
         flows[probe] = probe_entry
         await self.bench.wait_cycle(n0 + due + 60)
@@ -189,7 +166,7 @@ class StaleCellsAndEnables(HazardTest):
 
         for due, victim, channel, mode, _ in self.QUEUED:
             entry = FlowConfig(enable=mode == "keep", tag=victim, channel=channel, profile=1, initial_seq=1000 + victim)
-            times = await self.entry_write(victim, entry, at=n0 + due - 150)
+            times = await self.timed_flow_write(victim, entry, at=n0 + due - 150)
             writes.append((victim, entry, *times, None))
             flows[victim] = entry
         for number, (due, victim, mode, _) in enumerate(self.LATE):
@@ -197,16 +174,16 @@ class StaleCellsAndEnables(HazardTest):
                 self.bench.credit.add(n0 + due - 60, 0, self.LATE_CHANNEL, 1)
             await self.bench.wait_cycle(n0 + due - 60)
             entry = FlowConfig(enable=mode == "keep", tag=victim, channel=self.LATE_CHANNEL, initial_seq=1000 + victim)
-            times = await self.entry_write(victim, entry, at=n0 + due)
+            times = await self.timed_flow_write(victim, entry, at=n0 + due)
             writes.append((victim, entry, *times, None))
             flows[victim] = entry
             self.bench.credit.add(n0 + due + self.RETURN_AFTER, 0, self.LATE_CHANNEL, 1)
         for due, victim, distance, _ in self.ENABLES:
             disabled = FlowConfig(enable=False, tag=victim, channel=0)
-            times = await self.entry_write(victim, disabled, at=n0 + due - 150)
+            times = await self.timed_flow_write(victim, disabled, at=n0 + due - 150)
             writes.append((victim, disabled, *times, None))
             entry = self.enabled_entry(victim, 2000 + victim)
-            times = await self.entry_write(victim, entry, at=n0 + due - CHOICE_LEAD + distance - delay)
+            times = await self.timed_flow_write(victim, entry, at=n0 + due - CHOICE_LEAD + distance - delay)
             writes.append((victim, entry, *times, 2000 + victim))
             flows[victim] = entry
         await self.bench.wait_cycle(n0 + self.END)
@@ -395,14 +372,14 @@ class BackToBackStops(HazardTest):
             stops.append((n0, fire))
             entry = FlowConfig(enable=True, tag=side + 2, channel=1, profile=2, start_offset=self.STALE_DUE,
                                initial_seq=7000 + 100 * run)
-            issued, accepted, idle = await self.entry_write(side + 2, entry)
+            issued, accepted, idle = await self.timed_flow_write(side + 2, entry)
             board.expect(idle < n0 + self.STALE_DUE - 4, f"run {run}: rewrite done in cycle {idle}")
             self.model.schedule_flow_write(idle, side + 2, entry)
             flows[side + 2] = entry
             if run == self.REWRITE_RUN:
                 await self.bench.wait_cycle(n0 + 110)
                 entry = FlowConfig(enable=True, tag=side + 1, channel=5, profile=2, start_offset=100, initial_seq=5000)
-                issued, accepted, idle = await self.entry_write(side + 1, entry)
+                issued, accepted, idle = await self.timed_flow_write(side + 1, entry)
                 board.expect(idle < fire - 2, f"rewrite done in cycle {idle}, the stop fires in {fire}")
                 self.model.schedule_flow_write(idle, side + 1, entry)
                 flows[side + 1] = entry
@@ -487,7 +464,7 @@ class WritesAtTheChoice(HazardTest):
         async def probe(flow, run_cycle):
             entry = FlowConfig(enable=True, tag=flow, channel=flow % 8, start_offset=self.PROBE_OFFSET,
                                initial_seq=3000 + flow)
-            issued, accepted, idle = await self.entry_write(flow, entry, at=n0 + run_cycle)
+            issued, accepted, idle = await self.timed_flow_write(flow, entry, at=n0 + run_cycle)
             flows[flow] = entry
             await self.bench.wait_cycle(n0 + run_cycle + self.PROBE_OFFSET + 60)
             performed = self.fitted_enable(flow, 3000 + flow)
@@ -510,10 +487,10 @@ class WritesAtTheChoice(HazardTest):
             choice = n0 + due - CHOICE_LEAD
             if double:
                 entry = FlowConfig(enable=True, tag=flow, channel=flow % 8, profile=1, initial_seq=1000 + flow)
-                issued, accepted, idle = await self.entry_write(flow, entry, at=choice - self.AHEAD)
+                issued, accepted, idle = await self.timed_flow_write(flow, entry, at=choice - self.AHEAD)
                 writes.append((accepted + delay, flow, entry))
             entry = FlowConfig(enable=True, tag=flow, channel=flow % 8, profile=0, initial_seq=2000 + flow)
-            issued, accepted, idle = await self.entry_write(flow, entry, at=choice + aim - lead)
+            issued, accepted, idle = await self.timed_flow_write(flow, entry, at=choice + aim - lead)
             writes.append((accepted + delay, flow, entry))
             aimed.append((flow, accepted + delay - choice))
             flows[flow] = entry

@@ -56,26 +56,8 @@ class StartWriteTest(JtgTest):
         self.scoreboard.notes.append(f"a flow write of four words takes {self.period - 4} cycles")
 
     async def timed_write(self, flow, config, at=None):
-        """A flow entry write, TBL_CMD issued in cycle at; returns the issue, TBL_CMD handshake and idle read cycles."""
-        regs = self.regs
-        for number, word in enumerate(config.to_words()[:4]):
-            if self.data_words[number] != word:
-                await regs.write("TBL_DATA", word, index=number)
-                self.data_words[number] = word
-        await regs.write("TBL_INDEX", flow)
-        if at is not None:
-            self.scoreboard.expect(self.cycle < at, f"flow {flow}: write wanted in cycle {at}, ready in {self.cycle}")
-            await self.bench.wait_cycle(at)
-        issued = self.cycle
-        self.bench.write_accept_cycles.clear()
-        await regs.write("TBL_CMD", regs.map.table("TX_FLOW") | regs.map.mask("TBL_CMD", "WRITE"))
-        accepted = self.bench.write_accept_cycles[0] if self.bench.write_accept_cycles else issued
-        busy = regs.map.mask("TBL_CMD", "BUSY")
-        while True:
-            value, idle = await regs.read_timed("TBL_CMD")
-            if not value & busy:
-                break
-        self.scoreboard.expect(not value & regs.map.mask("TBL_CMD", "ERROR"), f"flow {flow}: entry write failed")
+        """A flow entry write, TBL_CMD issued in cycle at, kept in self.writes; returns its record."""
+        issued, accepted, idle = await self.timed_flow_write(flow, config, at, written=self.data_words)
         self.writes.append(dict(flow=flow, entry=config, issued=issued, accepted=accepted, idle=idle))
         self.entries[flow] = config
         return self.writes[-1]
