@@ -44,8 +44,9 @@ PYTEST_ARGS ?=
 MUTANT_UNITS ?=
 # JUnit file of a Verilator run of the mutants' tests, taken as their baseline
 MUTANT_BASELINE ?=
-# LONG=skip leaves out the parameter sets that a module lists in LONG_SETS
-LONG ?=
+# The parameter sets that a module lists in LONG_SETS run only in make
+# test-long; LONG= runs them in make test as well
+LONG ?= skip
 
 include $(ROOT)/tools/tools.mk
 
@@ -72,7 +73,7 @@ PYTEST = $(PYTHON) -m pytest $(PYTEST_PATHS) $(PYTEST_OPTS)
 help:
 	@echo "make lint      Verilator -Wall and slang on $(TOP), each configuration"
 	@echo "make elab      synthesis lint (no latches, loops, undriven or multiply driven nets)"
-	@echo "make test      cocotb tests on both simulators (SIM=verilator, TESTS=test_x, SEED=n, LONG=skip)"
+	@echo "make test      cocotb tests on both simulators but the long sets (SIM=verilator, TESTS=test_x, SEED=n, LONG= for all)"
 	@echo "make test-long the long parameter sets (LONG_SETS of a test module), left out of CI"
 	@echo "make coverage  cocotb tests on Verilator with line and user coverage"
 	@echo "make synth     synthesis of the default $(TOP), ASAP7 slow corner, 384 MHz"
@@ -287,9 +288,10 @@ formal:
 	@rm -rf $(BUILD)/formal
 	@$(PYTHON) $(ROOT)/formal/run.py $(BUILD)/formal
 
+MUTANT_JOBS ?= $(NPROC)
 mutants:
-	$(PYTHON) $(ROOT)/scripts/run_mutants.py $(if $(MUTANT_BASELINE),--baseline $(MUTANT_BASELINE)) \
-	  $(MUTANT_UNITS)
+	$(PYTHON) $(ROOT)/scripts/run_mutants.py --jobs $(MUTANT_JOBS) \
+	  $(if $(MUTANT_BASELINE),--baseline $(MUTANT_BASELINE)) $(MUTANT_UNITS)
 
 tools:
 	@$(TOOL_VERSION_CMDS)

@@ -6,6 +6,7 @@ Usage: run.py BUILD_DIR. Exits 1 unless every task passed.
 import concurrent.futures
 import os
 import re
+import resource
 import signal
 import subprocess
 import sys
@@ -13,8 +14,12 @@ import time
 from pathlib import Path
 
 FORMAL = Path(__file__).resolve().parent
-# a task still running after this long counts as failed
-TASK_LIMIT_S = 480
+# Each process of a task (sby, yosys, a solver) may use this much processor
+# time, so the limit does not move with the machine's load. The longest task
+# needs about a third of it.
+TASK_CPU_LIMIT_S = 900
+# wall clock of one task, for a task that waits rather than computes
+TASK_WALL_LIMIT_S = 2700
 
 
 def sections(text):
@@ -61,27 +66,45 @@ def tasks(path):
     return out
 
 
+def limit_cpu():
+    resource.setrlimit(resource.RLIMIT_CPU, (TASK_CPU_LIMIT_S, TASK_CPU_LIMIT_S + 30))
+
+
+def wait(process, limit):
+    """Waits for the process; returns its processor time, or None past the limit."""
+    deadline = time.monotonic() + limit
+    while time.monotonic() < deadline:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return usage.ru_utime + usage.ru_stime
+        time.sleep(1)
+    return None
+
+
 def run(build, job):
     path, task, label, engine, depth = job
     workdir = build / label.replace(" ", "_")
     command = ["sby", "-f", "-d", str(workdir), path.name] + ([task] if task else [])
     started = time.monotonic()
+    cpu = 0.0
     try:
         with open(build / f"{workdir.name}.log", "w") as log:
-            process = subprocess.Popen(command, cwd=FORMAL, stdout=log, stderr=subprocess.STDOUT)
-            try:
-                process.wait(timeout=TASK_LIMIT_S)
-            except subprocess.TimeoutExpired:
+            process = subprocess.Popen(command, cwd=FORMAL, stdout=log, stderr=subprocess.STDOUT,
+                                       preexec_fn=limit_cpu, env=dict(os.environ, TMPDIR="/tmp"))
+            cpu = wait(process, TASK_WALL_LIMIT_S)
+            if cpu is None:
                 # sby stops its solvers on an interrupt, they outlive a kill
                 process.send_signal(signal.SIGINT)
-                try:
-                    process.wait(timeout=30)
-                except subprocess.TimeoutExpired:
+                if wait(process, 30) is None:
                     process.kill()
                     process.wait()
-                raise
+                raise subprocess.TimeoutExpired(command, TASK_WALL_LIMIT_S)
         status = (workdir / "status").read_text().split()
         result = status[0] if status else "ERROR"
+        # a solver stopped by the processor time limit leaves sby with an error
+        if result != "PASS" and cpu >= TASK_CPU_LIMIT_S:
+            result = "CPU LIMIT"
     except subprocess.TimeoutExpired:
         result = "TIMEOUT"
     except OSError:
@@ -89,7 +112,7 @@ def run(build, job):
     took = time.monotonic() - started
     design = workdir / "model" / "design_prep.il"
     asserts = design.read_text().count("cell $assert ") if design.is_file() else 0
-    return label, asserts, engine, result, depth, took
+    return label, asserts, engine, result, depth, took, cpu or 0.0
 
 
 def main():
@@ -97,16 +120,18 @@ def main():
         sys.exit(__doc__)
     build = Path(sys.argv[1]).resolve()
     build.mkdir(parents=True, exist_ok=True)
-    jobs = [job for path in sorted(FORMAL.glob("*.sby")) for job in tasks(path)]
+    # the jobs with the most tasks are the largest proofs, so they start first
+    files = sorted(FORMAL.glob("*.sby"), key=lambda path: (-len(tasks(path)), path.name))
+    jobs = [job for path in files for job in tasks(path)]
     if not jobs:
         sys.exit("formal: no .sby file in formal/")
     workers = len(os.sched_getaffinity(0))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         rows = list(pool.map(lambda job: run(build, job), jobs))
 
-    header = ("proof", "asserts", "engine", "result", "depth", "time")
-    table = [header] + [(label, str(asserts), engine, result, depth, f"{took:.0f} s")
-                        for label, asserts, engine, result, depth, took in rows]
+    header = ("proof", "asserts", "engine", "result", "depth", "time", "processor")
+    table = [header] + [(label, str(asserts), engine, result, depth, f"{took:.0f} s", f"{cpu:.0f} s")
+                        for label, asserts, engine, result, depth, took, cpu in rows]
     widths = [max(len(row[column]) for row in table) for column in range(len(header))]
     for row in table:
         print("formal: " + "  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
