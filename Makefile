@@ -186,12 +186,13 @@ synth:
 	@$(call synth_run,$(TOP),$(SYNTH_DIR),$(call gparams,$(DEFAULT_CONFIG)))
 
 # One unit (UNIT=jtg_builder) as the top, at its default parameters, which
-# are those of the default configuration. Same libraries and constraints, so
-# its ports are timed as if they were the chip's.
+# are those of the default configuration, and for the link store the ports
+# that the scheduler gives it. Same libraries and constraints, so its ports
+# are timed as if they were the chip's.
 UNIT ?=
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: name the module, UNIT=jtg_x"; exit 1; }
-	@$(call synth_run,$(UNIT),$(BUILD)/synth-unit/$(UNIT),)
+	@$(call synth_run,$(UNIT),$(BUILD)/synth-unit/$(UNIT),$(call unit_words_$(UNIT),$(DEFAULT_CONFIG)))
 
 # One port's flow scheduler alone, as synth-unit does it.
 synth-sched:

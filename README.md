@@ -12,21 +12,25 @@ The ports, registers, cell format and every rule the testbench checks are
 specified in [doc/interface.rst](doc/interface.rst). The register header for
 software is [sw/jtg_regs.h](sw/jtg_regs.h).
 
-## Release
+## Status
 
-This is release 1.0. Every unit and feature of the requirements is built and
-checked at the top level, and no data corruption or hang is known. Two
-targets are missed, and [doc/known_issues.rst](doc/known_issues.rst) lists
+The block is not released. Every unit and feature of the requirements is
+built and runs at the top level, and no data corruption or hang is known, but
+a release also needs the stated clock and a clean layout of every unit, and
+two of those checks fail. [doc/known_issues.rst](doc/known_issues.rst) lists
 them with their best figures:
 
 * The 384 MHz clock. The flow scheduler chooses among its queue heads in one
   cycle, and misses by 1,481.5 ps at best for one port's scheduler, by 2,786.6 ps
   in the current build (`make synth-unit UNIT=jtg_sched`). Every other unit meets the clock on its own by
-  the synthesis estimate. The block runs at 384 MHz only once the choice is
-  split over two cycles, as the design manual describes.
+  the synthesis estimate. The design manual describes the choice split over
+  two cycles that the clock needs.
 * A clean layout of every unit. The scheduler's choice misses the slow corner
   and its wheel leaves router DRC faults (`make pnr`). Every other unit is laid
   out with no fault and positive slack at both corners.
+
+A release is stated here once `make pnr` passes for every unit and `make
+synth` meets the clock.
 
 The scheduler's list invariant is proved to a bound of 26 cycles only, at a
 small size and with flow writes held off until the scan runs
@@ -92,11 +96,11 @@ Everything runs from the repository root. Python packages are in
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each shipped configuration |
 | `make elab` | synthesis lint that refuses latches, loops, undriven and multiply driven nets |
-| `make test` | every cocotb test on Verilator and on the simulator, with a random start state (`SIM=`, `TESTS=`, `SEED=`, `LONG=skip`) |
+| `make test` | every cocotb test on Verilator and on the simulator, with a random start state, but the long sets (`SIM=`, `TESTS=`, `SEED=`, `LONG=`) |
 | `make test-long` | the long parameter sets, which CI leaves out, on both simulators |
 | `make formal` | SymbiYosys proofs of [formal/](formal/README.rst) |
 | `make coverage` | the first parameter set of each test module on Verilator with line, branch and cover-point coverage |
-| `make mutants MUTANT_UNITS="..."` | the RTL mutants of [dv/mutants.tsv](dv/mutants.tsv), deliberate test bugs applied to copies of `rtl/`, with the equivalence proofs of `formal/mutants/` |
+| `make mutants MUTANT_UNITS="..."` | the RTL mutants of [dv/mutants.tsv](dv/mutants.tsv), deliberate test bugs applied to copies of `rtl/`, with the equivalence proofs of `formal/mutants/`, `MUTANT_JOBS` at a time (the core count by default) |
 | `make synth` | synthesis of the default configuration, ASAP7 slow corner, 384 MHz |
 | `make pnr PNR_UNIT=unit` | synthesis and layout of one unit at the smallest configuration, and its figures (see Layout) |
 | `make pnr-equiv PNR_UNIT=unit` | the routed netlist of that unit proved equal to its RTL (after `make pnr`) |
@@ -104,7 +108,9 @@ Everything runs from the repository root. Python packages are in
 | `make synth-sched` | synthesis of one port's flow scheduler alone, same corner and clock, with the worst slack by unit |
 | `bash .ci/run` | the CI run: install, lint, test, elab, formal, coverage, mutants |
 
-`make test` alone runs every parameter set on both simulators. The CI run
+`make test` runs every parameter set on both simulators except the long
+ones, which `make test-long` runs (`LONG=` gives them to `make test` as
+well). The CI run
 gives the simulator every set except the long ones, and runs the first set of
 each test module on Verilator once, in `make coverage`, whose builds carry the
 same assertions as those of `make test`. The mutants take that run as their
