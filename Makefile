@@ -232,6 +232,9 @@ $(foreach u,form slip wheel queue choice,$(eval unit_params_jtg_sched_$(u) := FL
 unit_words_jtg_sched_links = -GFLOWS=$(word 2,$(subst _, ,$(1))) -GWRITES=19 -GREADS=2
 unit_gparams = $(filter $(foreach n,$(unit_params_$(1)),-G$(n)=%),$(call gparams,$(2))) \
   $(call unit_words_$(1),$(2))
+# flow settings of a single unit
+unit_flow_jtg_sched_wheel := POST_MACRO_PLACE_TCL=$(ROOT)/syn/macro_tracks.tcl \
+  PRE_GLOBAL_ROUTE_TCL=$(ROOT)/syn/macro_keepout.tcl
 
 pnr: pnr-synth pnr-layout pnr-report
 
@@ -247,7 +250,7 @@ pnr-synth:
 pnr-layout:
 	@test -s $(PNR_DIR)/synth/$(PNR_UNIT).v || { echo "pnr: no netlist; run make pnr-synth"; exit 1; }
 	@cd $(PNR_DIR); echo "pnr: $(PNR_UNIT): layout, log in build/pnr/$(PNR_UNIT)/flow.log"; \
-	$(call PNR_CMD,$(ROOT)/syn/config.mk,$(PNR_DIR)/synth/$(PNR_UNIT).v,DESIGN_NAME=$(PNR_UNIT) DESIGN_NICKNAME=$(PNR_UNIT) $(PNR_FLOW_ARGS)) \
+	$(call PNR_CMD,$(ROOT)/syn/config.mk,$(PNR_DIR)/synth/$(PNR_UNIT).v,DESIGN_NAME=$(PNR_UNIT) DESIGN_NICKNAME=$(PNR_UNIT) $(unit_flow_$(PNR_UNIT)) $(PNR_FLOW_ARGS)) \
 	  > flow.log 2>&1 || { tail -n 40 flow.log; exit 1; }
 
 pnr-report:
