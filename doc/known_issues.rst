@@ -83,20 +83,22 @@ Timing and area
        holding set (80986f0) the figure was -380.6 ps, and a layout that let
        timing repair use low-threshold cells met both corners there. That
        setting is not the configuration of record and was not repeated.
-   * - ``jtg_sched_wheel`` does not route clean
-     - The layout on the RTL of 09f3c36, whose wheel is that of 34c9e3b (``make
-       pnr PNR_UNIT=jtg_sched_wheel``), left 5,443 router DRC violations after
-       the router's eight rounds, 5,118 of them on M4, mostly metal spacing,
-       end-of-line rules and shorts. All but 8 of the 5,443 lie over one of its
-       56 register-file macros or within 2 um of one. The extraction of the final
-       report then refused the layout, so it gives no timing. Global routing
-       left 86 gcell edges over capacity, 80 of them on M6. The routed netlist
-       is proved equal to the RTL (``make pnr-equiv
-       PNR_UNIT=jtg_sched_wheel``). On the earlier wheel of 80986f0, with 40
-       macros, the first layout left 3,327 violations, and a second layout with
-       a 6 um macro halo and the core filled to 30 % was worse, with 5,485
-       violations after four rounds, so those settings were taken back out of
-       ``syn/config.mk``.
+   * - The register files' pin access needs settings of the wheel's own
+     - Each register file has its 210 signal pins in one M4 column, 24 nm from
+       the macro's own M4 supply straps, so an M4-M5 via dropped onto a pin
+       breaks the spacing to them. With the common settings the wheel, with 56
+       of these macros, left 5,443 router DRC violations on the RTL of
+       09f3c36, 5,118 of them on M4 and nearly all within 0.15 um of a pin
+       column, and the extraction of the final report refused the layout.
+       Moving the macros onto the track grid alone, with the pins half-way
+       between M5 tracks, left 1,992 violations after four rounds and unrouted
+       nets. With an M5 routing obstruction along each pin edge as well, the
+       wheel routes with no violation and meets both corners (``make pnr
+       PNR_UNIT=jtg_sched_wheel``, Jasmine-TG, section Layout), and
+       its routed netlist is proved equal to the RTL (``make pnr-equiv
+       PNR_UNIT=jtg_sched_wheel``). Both settings are given to the wheel alone.
+       The other units with register files route clean without them and were
+       not laid out again with them.
    * - Builder ``idle_o`` is not a flop output
      - It depends on ``tx_tready_i`` through one gate so that a resynchronization
        leaves phase ``STOP`` in the accept cycle of the last beat.

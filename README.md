@@ -25,8 +25,8 @@ them with their best figures:
   the synthesis estimate. The block runs at 384 MHz only once the choice is
   split over two cycles, as the design manual describes.
 * A clean layout of every unit. The scheduler's choice misses the slow corner
-  and its wheel leaves router DRC faults (`make pnr`). Every other unit is laid
-  out with no fault and positive slack at both corners.
+  (`make pnr`). Every other unit, the wheel included, is laid out with no
+  fault and positive slack at both corners.
 
 The scheduler's list invariant is proved to a bound of 26 cycles only, at a
 small size and with flow writes held off until the scan runs
@@ -161,12 +161,10 @@ violation and no setup or hold slack is negative at either corner.
 | `jtg_sched_queue` | 16,318 | 2,380 | 809.6 | 28.6 | 931.5 | 16.1 | 0 | 0 | proved | 09f3c36 |
 | `jtg_sched_links` | 10,230 | 1,169 | 588.3 | 128.2 | 819.9 | 49.0 | 0 | 0 | proved | 09f3c36 |
 | `jtg_sched_choice` | 61,159 | 6,735 | **-572.3** | 45.8 | 238.2 | 35.9 | 0 | 0 | proved | 09f3c36 |
-| `jtg_sched_wheel` | | | | | | | **5,443** | | proved | 09f3c36 |
+| `jtg_sched_wheel` | 32,464 | 19,924 | 228.4 | 54.6 | 680.7 | 25.8 | 0 | 0 | proved | c681627 |
 
-The wheel's layout does not close, and the extraction of the final report
-refuses it, so the flow gives no timing or unrouted count for it. Cells
-exclude fill and tap cells. The cell counts are those after layout, with the
-clock tree and the repair buffers. Each row is measured by `make pnr
+Cells exclude fill and tap cells. The cell counts are those after layout,
+with the clock tree and the repair buffers. Each row is measured by `make pnr
 PNR_UNIT=unit` and `make pnr-equiv PNR_UNIT=unit` on the RTL of the commit in
 its last column. From 09f3c36 to 34c9e3b only the formation (with its gap
 logic) and the checker changed, so the other rows hold for 34c9e3b as well.
@@ -179,6 +177,19 @@ is instantiated in the formation, so it is laid out as part of
 `jtg_sched_form`, between the formation's registers, and has no row. A path
 that runs through logic on both sides of a unit boundary is timed in full only
 by synthesis of the top (see the known issues).
+
+The wheel is laid out with two settings of its own, which the Makefile gives
+to it alone (`unit_flow_jtg_sched_wheel`). Its 56 register files (128 by 64)
+each have 210 signal pins in one M4 column on one edge, 24 nm from the
+macro's own M4 supply straps. After macro placement `syn/macro_tracks.tcl`
+moves each macro by less than a track, so that its pins lie on M4 tracks and
+half-way between two M5 tracks. Before global routing `syn/macro_keepout.tcl`
+puts an M5 routing obstruction along each pin edge, 0.3 um outside the macro
+and 0.1 um over it, clear of the supply stripes, so that the router leaves
+every pin on M4 and climbs to M5 beyond the band. With the common settings
+alone the router dropped its M4-M5 vias onto the pins, and their pads and
+minimum-area patches came too close to the straps (see the known issues).
+The wheel's row was measured with `PNR_CORES=3 SYNTH_THREADS=3`.
 
 The synthesis netlist of the whole top at the smallest configuration is run
 by `make netlist-test` in the simulator, in four states from X, with the PDK's
