@@ -97,8 +97,12 @@ Timing and area
        PNR_UNIT=jtg_sched_wheel``, Jasmine-TG, section Layout), and
        its routed netlist is proved equal to the RTL (``make pnr-equiv
        PNR_UNIT=jtg_sched_wheel``). Both settings are given to the wheel alone.
-       The other units with register files route clean without them and were
-       not laid out again with them.
+       The other units with register files route clean without them. Given
+       the same two hook scripts through ``PNR_FLOW_ARGS``, the checker and the
+       statistics also routed with no violation and met both corners (``make
+       pnr PNR_UNIT=jtg_checker`` and ``PNR_UNIT=jtg_stats``, worst slack 24.2
+       ps and 17.5 ps, both of hold). The other units were not laid out with
+       them.
    * - Builder ``idle_o`` is not a flop output
      - It depends on ``tx_tready_i`` through one gate so that a resynchronization
        leaves phase ``STOP`` in the accept cycle of the last beat.
