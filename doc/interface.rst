@@ -410,6 +410,14 @@ accepted less than one cycle after its ideal time.
 Each flow counts its cells with a nonzero slip, the sum of its slips and its largest
 slip (32 bits each, saturating), read through the slip table.
 
+A transmit flow write is performed in cycle ``w``. With ``a`` the cycle in which
+its ``TBL_CMD`` write is accepted, ``w`` is the first cycle from ``a + 4`` on in
+which no enable of the flow's port is pending and the port places no cell of
+another flow. Every placement of this rule counts: at run start, after a choice,
+after a drop and of an enabled first cell. An enable is pending from the cycle
+after its write is performed up to two cycles before its first cell is placed. A
+placement of the written flow itself does not delay the write.
+
 A write to the entry of a flow whose cell is in the scheduler changes its
 configuration at once. When that cell reaches the choice it is dropped without a
 credit (port counter ``TX_DROPPED``). A write performed in the cycle in which
@@ -432,8 +440,7 @@ is placed from its entry as it stands after the writes performed up to cycle
 the placed cell stale, or, for a flow that was disabled when it was reached,
 places a first cell with ``I_0 = w + 2 + start offset`` in run cycles. That cell is
 placed in run cycle ``w + 3`` or ``-12``, whichever is later, and ``-12`` is the
-cycle after the start places its last flow. The next flow write after such an
-enable is performed in run cycle ``-13`` or later.
+cycle after the start places its last flow.
 
 Transmit timestamp
 ~~~~~~~~~~~~~~~~~~
@@ -659,8 +666,10 @@ Register map
 Byte addresses, 32-bit registers. Reads and writes of any other address, including
 the per-port blocks of ports at or above ``NUM_PORTS``, return ``SLVERR`` and have
 no effect. ``wstrb`` is ignored (every write is a full word). One read and one write
-can be outstanding. A read and a write accepted in the same cycle to the same
-register return the value before the write.
+can be outstanding. A write is accepted in the cycle of the later of its address
+and data transfers, and a read in the cycle of its address transfer. A read and a
+write accepted in the same cycle to the same register return the value before the
+write.
 
 .. list-table::
    :header-rows: 1
@@ -870,12 +879,12 @@ Indirect tables
 
 Software writes ``TBL_INDEX`` and, for a write, the data words, then writes
 ``TBL_CMD``. ``TBL_CMD.busy`` reads 1 until the owning unit has performed the
-operation, at most 256 cycles later. A transmit flow operation can also wait
-while the run start places flows, so one issued during the start is performed
-at most 256 cycles after cycle ``n + FLOWS_PER_PORT + 4``, in which the start
-places its last flow. A read leaves the entry in ``TBL_DATA``. The
-operation captures index and data when it starts, so later writes to those registers
-do not affect it. A command written while busy, an unknown table or an index out of
+operation. A transmit flow write is performed in the cycle ``w`` given under the
+emission rule. Every other operation is performed at most 256 cycles after the
+``TBL_CMD`` write, except that a transmit flow read issued while the run start
+places flows can wait until 256 cycles after cycle ``n + FLOWS_PER_PORT + 4``.
+A read leaves the entry in ``TBL_DATA``. The operation captures index and data
+when it starts, so later writes to those registers do not affect it. A command written while busy, an unknown table or an index out of
 range sets ``TBL_CMD.error`` and ``ERR.TABLE`` and does nothing. ``TBL_CMD.error``
 stays set until the next accepted command. A write to a read-only table (codes 4
 to 10) or to an active profile entry (index 64 to 127) completes without error
