@@ -501,6 +501,47 @@ def test_cell_accepted_after_a_write_counts_in_the_new_counters(write, counted):
     assert emitter.flows[0].slip.sent == counted
 
 
+@pytest.mark.parametrize("accepted,performed", [(32 + 2, 32 + 6), (32 + 6, 32 + 11)])
+def test_flow_write_waits_for_a_placement_of_another_flow(accepted, performed):
+    # flow 0 is chosen in 8 and its next cell placed in 10, where the enable of flow 1 would fall
+    emitter = make_emitter()
+    set_profile(emitter, 0, Profile(length=64, a=cycles(10)))
+    emitter.write_flow(0, FlowConfig(enable=True))
+    emitter.schedule_start(0)
+    emitter.schedule_flow_command(accepted, 1, FlowConfig(enable=True, channel=1, start_offset=20))
+    emitter.run_until(32 + 60)
+    assert emitter.flow_writes == [(accepted, performed, 1)]
+    assert accepts(emitter, 1)[0] == performed - 32 + 2 + 20
+
+
+def test_flow_write_in_its_own_placement_is_performed_at_once():
+    # the cell placed in 10 was formed from the old entry and is dropped at its choice
+    emitter = make_emitter()
+    set_profile(emitter, 0, Profile(length=64, a=cycles(10)))
+    emitter.write_flow(0, FlowConfig(enable=True))
+    emitter.schedule_start(0)
+    emitter.schedule_flow_command(32 + 6, 0, FlowConfig(enable=True, initial_seq=40))
+    emitter.run_until(32 + 40)
+    assert emitter.flow_writes == [(32 + 6, 32 + 10, 0)]
+    assert [(cycle - 32, cell.seq) for cycle, cell in emitter.dropped] == [(18, 2)]
+
+
+def test_flow_writes_wait_through_the_start():
+    # the start in 0 places flows 3 to 9 in 7 to 13 and flow 15 in 19 (run cycle -13); the
+    # enable of flow 2 waits for them, and is pending up to 18 and placed in 20
+    emitter = make_emitter()
+    set_profile(emitter, 0, Profile(length=64, a=cycles(1000)))
+    for flow in list(range(3, 10)) + [15]:
+        emitter.write_flow(flow, FlowConfig(enable=True, channel=1, tag=flow, start_offset=100 + flow))
+    emitter.schedule_start(0)
+    emitter.schedule_flow_command(3, 2, FlowConfig(enable=True, tag=2, start_offset=60))
+    emitter.schedule_flow_command(14, 1, FlowConfig(enable=True, tag=1, start_offset=80))
+    emitter.run_until(32 + 120)
+    assert emitter.flow_writes == [(3, 14, 2), (14, 21, 1)]
+    assert accepts(emitter, 2) == [14 - 32 + 2 + 60]
+    assert accepts(emitter, 1) == [21 - 32 + 2 + 80]
+
+
 @pytest.mark.parametrize("write,placed", [(2 + 5, True), (2 + 5 + 1, False)])
 def test_start_takes_writes_up_to_the_flow_placement(write, placed):
     # flow 5 is placed in cycle n + 7 of the start fired in 0, the run starts in 32

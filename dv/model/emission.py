@@ -9,6 +9,7 @@ PLACEMENT_DELAY = 2
 PLACEMENT_THRESHOLD = 8
 START_EXTRA = 16
 FIRST_BEAT_DELAY = 2
+TABLE_WRITE_DELAY = 4
 CREDIT_RETURN_DELAY = 2
 NUM_CHANNELS = 8
 NUM_PROFILES = 64
@@ -259,6 +260,7 @@ class Emitter:
         self.pending_applies = []
         self.pending_resyncs = []
         self.pending_writes = []
+        self.pending_commands = []
         self.pending_profile_writes = []
         self.order = 0
 
@@ -280,6 +282,9 @@ class Emitter:
         self.violations = []
         self.pending_cells = []
         self.pending_enables = []
+        self.enable_placements = [None] * num_ports
+        self.placements = {}
+        self.flow_writes = []
         self.choices = []
 
     def _new_port(self) -> PortState:
@@ -322,6 +327,17 @@ class Emitter:
     def schedule_flow_write(self, cycle: int, flow: int, config: FlowConfig) -> None:
         """A flow entry write performed in cycle."""
         self.pending_writes.append((cycle, flow, replace(config)))
+
+    def schedule_flow_command(self, accepted: int, flow: int, config: FlowConfig) -> None:
+        """A flow entry write whose TBL_CMD write is accepted in cycle accepted."""
+        self.pending_commands.append((accepted, flow, replace(config)))
+
+    def write_cycle(self, accepted: int, flow: int) -> int:
+        """The cycle in which the flow write of a command accepted in accepted was performed."""
+        for when, performed, written in self.flow_writes:
+            if when == accepted and written == flow:
+                return performed
+        return None
 
     def add_return(self, cycle: int, port: int, channel: int, count: int) -> None:
         self.returns.setdefault(cycle, []).append((port, channel, count))
@@ -375,6 +391,12 @@ class Emitter:
 
         for when, flow, config in [entry for entry in self.pending_writes if entry[0] == cycle]:
             self._flow_write_now(cycle, flow, config)
+        for command in list(self.pending_commands):
+            accepted, flow, config = command
+            if cycle >= accepted + TABLE_WRITE_DELAY and self._write_may_proceed(cycle, flow):
+                self.pending_commands.remove(command)
+                self.flow_writes.append((accepted, cycle, flow))
+                self._flow_write_now(cycle, flow, config)
 
         if cycle in self.pending_starts and not self.running:
             self._start(cycle)
@@ -521,7 +543,9 @@ class Emitter:
             start_done = self.start_cycle is None or cycle >= self.start_cycle + self.flows_per_port + 2
             for entry in [item for item in self.pending_enables
                           if item[0] < cycle and start_done and item[1].port == port_index]:
-                self.pending_cells.append((run_cycle + PLACEMENT_DELAY + int(committed), entry[1]))
+                placed = run_cycle + PLACEMENT_DELAY + int(committed)
+                self._schedule_placement(placed, entry[1])
+                self.enable_placements[port_index] = self.absolute(placed)
                 self.pending_enables.remove(entry)
 
         # credit counters for the next cycle
@@ -547,6 +571,8 @@ class Emitter:
             self._flush()
 
         self.returned_previous = [entry for entry in returned_now if entry[0] < self.num_ports and entry[2]]
+        for port_index in range(self.num_ports):
+            self.placements.pop((port_index, cycle), None)
         self.cycle += 1
 
     def _start(self, cycle: int) -> None:
@@ -563,11 +589,28 @@ class Emitter:
             run_cycle = cycle - self.n0
             cell = self._form(flow, (state.config.start_offset & 0x3FFFF) << FRAC_BITS, run_cycle + 1)
             self._place(cell, run_cycle + PLACEMENT_DELAY, wheel=True)
+            self.placements[(cell.port, cycle + PLACEMENT_DELAY)] = flow
 
     def _start_pending(self, cycle: int, flow: int) -> bool:
         """Whether the start still has to form the flow, in this cycle or later."""
         return self.running and self.start_cycle is not None \
             and cycle <= self.start_cycle + 2 + flow % self.flows_per_port
+
+    def _schedule_placement(self, run_cycle: int, cell: TxCell) -> None:
+        self.pending_cells.append((run_cycle, cell))
+        self.placements[(cell.port, self.absolute(run_cycle))] = cell.flow
+
+    def _write_may_proceed(self, cycle: int, flow: int) -> bool:
+        """A flow write waits while an enable of its port is pending and in a cycle in which the port
+        places a cell of another flow."""
+        port = flow // self.flows_per_port
+        if any(cell.port == port for _, cell in self.pending_enables):
+            return False
+        placement = self.enable_placements[port]
+        if placement is not None and cycle <= placement - PLACEMENT_DELAY:
+            return False
+        placed = self.placements.get((port, cycle))
+        return placed is None or placed == flow
 
     def _choose(self, port: PortState, cell: TxCell, cycle: int, run_cycle: int, remaining: int) -> None:
         cell.chosen = cycle
@@ -579,7 +622,7 @@ class Emitter:
         else:
             ideal = cell.ideal + cell.gap
         following = self._form(cell.flow, ideal, run_cycle + 1)
-        self.pending_cells.append((run_cycle + PLACEMENT_DELAY, following))
+        self._schedule_placement(run_cycle + PLACEMENT_DELAY, following)
 
     def _drop(self, cell: TxCell, cycle: int, run_cycle: int) -> None:
         self.dropped.append((cycle, cell))
@@ -588,7 +631,7 @@ class Emitter:
         state.in_scheduler = False
         if state.config.enable:
             following = self._form(cell.flow, cell.ideal, run_cycle + 1)
-            self.pending_cells.append((run_cycle + PLACEMENT_DELAY, following))
+            self._schedule_placement(run_cycle + PLACEMENT_DELAY, following)
 
     def _first_accept(self, cell: TxCell, cycle: int) -> None:
         cell.first_accept = cycle
@@ -645,5 +688,7 @@ class Emitter:
             port.late = [deque() for _ in range(NUM_CHANNELS)]
         self.pending_cells = []
         self.pending_enables = []
+        self.enable_placements = [None] * self.num_ports
+        self.placements = {key: flow for key, flow in self.placements.items() if key[1] <= self.cycle}
         for state in self.flows:
             state.in_scheduler = False
