@@ -150,20 +150,6 @@ Verification
        terms of the specification (a later cell of the channel falling due
        within two cycles of a wheel-queue pop), so it cannot show that a merge
        of the new scheduler's wheel falls in the same cycle.
-   * - The cycle of a transmit flow write is found from the cells
-     - The specification gives no delay from the ``TBL_CMD`` write to the cycle
-       in which a transmit flow write is performed. ``test_top_sched_hazards``
-       takes it from the second cell of the enabled flow and requires only that
-       it lies between the ``TBL_CMD`` write and the read that finds the table
-       idle. In the current build the write is performed four cycles after the
-       cycle in which the ``TBL_CMD`` write is accepted, or later when a
-       formation of another flow of the port writes its state back in that
-       cycle or an enable is pending. No top-level test meets that wait.
-       ``test_top_sched_hazards`` (``WritesAtTheChoice``) and
-       ``test_top_start_writes`` measure this delay with an enable of an idle
-       flow and give the model every other write at that delay, because the
-       cells of a rewrite or a disable do not show the cycle. The writes during
-       the run start are taken at the delay measured during a run.
    * - The cycle in which the run start places a first cell enabled during the
        start is not checked
      - ``test_top_start_writes`` makes such a

@@ -243,6 +243,12 @@ parameter range below names the other sets. ``test_top_rx_classes`` sends
        flows, for flows placed before, in and after the cycle of the write
      - ``test_start_takes_writes_up_to_the_flow_placement``
      - ``test_top_start_writes``
+   * - Flow writes that wait for a placement of another flow of the port or
+       for a pending enable, during the run start and during a run
+     - ``test_flow_write_waits_for_a_placement_of_another_flow``,
+       ``test_flow_write_in_its_own_placement_is_performed_at_once``,
+       ``test_flow_writes_wait_through_the_start``
+     - ``test_top_start_writes``
    * - Resynchronization, with returns counted during ``DRAIN`` and one
        discarded in the load cycle
      - ``test_resync_reloads_counters``
@@ -334,21 +340,18 @@ cell while the next wheel cell of the channel is due two cycles after it (20),
 and a choice from a late queue of one cell in the cycle another cell of the
 channel moves into it (10).
 
-The specification does not give the cycle in which a transmit flow write is
-performed relative to its ``TBL_CMD`` write. The test therefore enables each
-flow with a start offset of 0 and a gap of 40 cycles, and takes the write cycle
-``w`` from the second cell, which is due in ``w + 42`` and has nothing to wait
-for. ``w`` must lie between the ``TBL_CMD`` write and the first read that finds
-``TBL_CMD.busy`` clear. The first cell, which is placed in ``w + 3`` or ``w + 4``
-and leaves from the late queue, is then compared with the model. A rewrite that
-meets a queued cell is given to the model in the last cycle it can have been
-performed in, because any cycle between the placement and the choice gives the
-same cells. ``WritesAtTheChoice`` measures the delay from the ``TBL_CMD``
-write handshake to the write with an enable of an idle flow before and after
-its sweep, requires both to agree, and gives every write of the sweep to the
-model at that delay. It counts the writes that the model finds in the cycle
-of their cell's choice, in the forming cycle of the next cell and, for a
-second write, in the forming cycle of a replacement, and requires one of each.
+Every flow write is given to the model by the cycle in which its ``TBL_CMD``
+write is accepted, and the model finds the cycle ``w`` in which it is performed
+by the rule of the specification. ``w`` must come no later than the first read
+that finds ``TBL_CMD.busy`` clear. A write that makes a queued cell stale shows
+``w`` only through that bound, because any cycle between the placement and the
+choice gives the same cells. An enable shows it through the due cycle of its
+first cell. The writes that meet a choice, a forming cycle or an enable's
+distance from a drop are aimed from the acceptance cycle, and the test counts
+the meetings in the model. It requires one write in the cycle of its cell's
+choice, one in the forming cycle of the next cell, a second write in the forming
+cycle of a replacement, and enables performed one and two cycles after their
+drop.
 
 Profile state
 -------------
@@ -379,18 +382,27 @@ Writes during the run start
 
 ``test_top_start_writes`` writes flow entries while the start places flows,
 two writes a run, each aimed at a flow of its own port whose index lies up to
-two below or above that of the flow placed in the cycle of the write. A first
-run measures the delay from the ``TBL_CMD`` write handshake to the cycle the
-write is performed, with an enable of an idle flow during the run, and every
-later write is given to the model at that delay. Each target flow has a band
-of run cycles in which nothing else falls due on its port. A first cell that
-an enable of an already passed flow places is due at least 140 cycles into the
-run, so the cycle in which the start places it, which the specification
-leaves open, does not change its emission. The enables of passed flows must
-also give the measured delay through their first cell. ``DisablesDuringStart``,
-``EnablesDuringStart`` and ``RewritesDuringStart`` each require writes to meet
-the flow placed in their cycle and the flows placed one cycle before and after
-it.
+two below or above that of the flow placed in the cycle of the write. The model
+finds the cycle of every write from its ``TBL_CMD`` acceptance. Each target flow
+has a band of run cycles in which nothing else falls due on its port. A first
+cell that an enable of an already passed flow places is due at least 140 cycles
+into the run, so the cycle in which the start places it does not change its
+emission, while its due cycle shows the cycle of the write.
+``DisablesDuringStart``, ``EnablesDuringStart`` and ``RewritesDuringStart``
+each require writes to meet the flow placed in their cycle and the flows placed
+one cycle before and after it.
+
+``WritesWaitForPlacements`` meets the cycles in which a flow write waits. The
+start places a block of 16 enabled flows of port 0 in consecutive cycles. An
+enable of a flow that the start has passed is accepted so that ``a + 4`` falls
+in the middle of the block, and a second enable is accepted while the first is
+pending, so it waits for the end of the start. During the run, six enables of
+idle flows of port 1 are aimed at and next to the placement cycles of the
+successors of a flow with a gap of 50 cycles, and at least two must fall in
+such a placement. Every cell, the slip table of every written flow and the port
+counters are compared with the model. An enable is formed within two cycles of
+its write during a run, before the next ``TBL_CMD`` write can be accepted, so no
+write can meet a pending enable then.
 
 Parameter range
 ---------------

@@ -197,6 +197,7 @@ class Bench:
         self.bvalid_cycles = deque()
         self.read_accept_cycles = deque()
         self.write_accept_cycles = deque()
+        self.write_data_cycles = deque()
         self.reset_low_outputs = []
         self.unknown_outputs = []
         self.cycle_limit = None
@@ -224,6 +225,7 @@ class Bench:
         self.bvalid_cycles.clear()
         self.read_accept_cycles.clear()
         self.write_accept_cycles.clear()
+        self.write_data_cycles.clear()
         self.irq_trace = []
         self.previous_bvalid_done = True
         self.rx_ready_last = 0
@@ -400,6 +402,8 @@ class Bench:
             self.read_accept_cycles.append(cycle)
         if value_of(dut.s_axil_awvalid_i) and value_of(dut.s_axil_awready_o):
             self.write_accept_cycles.append(cycle)
+        if value_of(dut.s_axil_wvalid_i) and value_of(dut.s_axil_wready_o):
+            self.write_data_cycles.append(cycle)
         if value_of(dut.irq_o):
             self.irq_trace.append(cycle)
         for agent in self.agents:

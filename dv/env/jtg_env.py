@@ -5,7 +5,7 @@ from cocotb.triggers import SimTimeoutError, with_timeout
 from pyuvm import ConfigDB, uvm_env, uvm_test
 
 from dv.model.cell import decode_header
-from dv.model.emission import Emitter, FlowConfig, NUM_CHANNELS, Profile
+from dv.model.emission import Emitter, FlowConfig, NUM_CHANNELS, Profile, TABLE_WRITE_DELAY
 from dv.model.fabric import Fabric, FabricSettings
 from dv.model.receive import Analyzer, HIST_BINS, NUM_PORT_COUNTERS
 from dv.model.timebase import TimeBase
@@ -168,9 +168,10 @@ class JtgTest(uvm_test):
         self.model.write_flow(flow, config)
 
     async def timed_flow_write(self, flow: int, config: FlowConfig, at: int = None, written: list = None):
-        """A flow entry write with TBL_CMD issued in cycle at; returns the cycles of the issue, the
-        TBL_CMD write handshake and the first read of TBL_CMD that found it idle. With written, the
-        data words last written, a word that has not changed is not written again."""
+        """A flow entry write with TBL_CMD issued in cycle at, given to the model by the cycle its TBL_CMD
+        write is accepted. Returns the cycles of the issue, of that acceptance and of the first read of
+        TBL_CMD that found it idle. With written, the data words last written, a word that has not
+        changed is not written again."""
         regs = self.regs
         for number, word in enumerate(config.to_words()[:4]):
             if written is None or written[number] != word:
@@ -184,8 +185,13 @@ class JtgTest(uvm_test):
             await self.bench.wait_cycle(at)
         issued = self.cycle
         self.bench.write_accept_cycles.clear()
+        self.bench.write_data_cycles.clear()
         await regs.write("TBL_CMD", regs.map.table("TX_FLOW") | regs.map.mask("TBL_CMD", "WRITE"))
-        accepted = self.bench.write_accept_cycles[0] if self.bench.write_accept_cycles else issued
+        handshakes = [cycles[0] for cycles in (self.bench.write_accept_cycles, self.bench.write_data_cycles) if cycles]
+        self.scoreboard.expect(len(handshakes) == 2, f"flow {flow}: TBL_CMD write without both handshakes")
+        accepted = max(handshakes, default=issued)
+        self.command_lag = accepted - issued
+        self.model.schedule_flow_command(accepted, flow, config)
         busy = regs.map.mask("TBL_CMD", "BUSY")
         while True:
             value, idle = await regs.read_timed("TBL_CMD")
@@ -193,6 +199,10 @@ class JtgTest(uvm_test):
                 break
         self.scoreboard.expect(not value & regs.map.mask("TBL_CMD", "ERROR"), f"flow {flow}: entry write failed")
         return issued, accepted, idle
+
+    def command_lead(self):
+        """Cycles from the issue of a TBL_CMD write to the earliest cycle its flow write can be performed."""
+        return getattr(self, "command_lag", 1) + TABLE_WRITE_DELAY
 
     async def write_rx_flow(self, flow: int, next_seq: int):
         await self.regs.table_write("RX_FLOW", flow, [next_seq])

@@ -8,7 +8,6 @@ PARAMETER_SETS = [dict(NUM_PORTS=2, FLOWS_PER_PORT=64, WINDOW=32)]
 TIMEOUT_S = 900
 
 ONCE = cycles(60000)
-ENABLE_LEAD = 2
 PAIR_GAP = 40
 
 
@@ -129,14 +128,6 @@ class StaleCellsAndEnables(HazardTest):
     def enabled_entry(self, flow, seq):
         return FlowConfig(enable=True, tag=flow, channel=0, profile=2, initial_seq=seq)
 
-    def fitted_write_cycle(self, flow, seq):
-        """The cycle an enable was performed, from its second cell, which leaves without slip."""
-        for record in self.bench.tx.cells[0]:
-            data = record["data"]
-            if int.from_bytes(data[0:2], "little") == flow and int.from_bytes(data[4:8], "little") == seq + 1:
-                return record["first"] - ENABLE_LEAD - PAIR_GAP
-        return None
-
     async def scenario(self):
         profiles = [
             Profile(length=64, a=ONCE),
@@ -151,23 +142,16 @@ class StaleCellsAndEnables(HazardTest):
         n0 = await self.start_run()
         writes = []
 
-        # an enable of an idle flow gives the delay from the TBL_CMD issue to the write
         due, probe = self.PROBE
         probe_entry = self.enabled_entry(probe, 3000)
-        issued, accepted, idle = await self.timed_flow_write(probe, probe_entry, at=n0 + due - 60)
-        writes.append((probe, probe_entry, issued, accepted, idle, 3000))
+        times = await self.timed_flow_write(probe, probe_entry, at=n0 + due - 60)
+        writes.append((probe, *times))
         flows[probe] = probe_entry
-        await self.bench.wait_cycle(n0 + due + 60)
-        performed = self.fitted_write_cycle(probe, 3000)
-        board.expect(performed is not None, "the probe flow's second cell was not sent")
-        delay = performed - issued if performed is not None else 4
-        board.notes.append(f"probe enable issued in cycle {issued}, TBL_CMD written in {accepted},"
-                           f" performed in {performed}")
 
         for due, victim, channel, mode, _ in self.QUEUED:
             entry = FlowConfig(enable=mode == "keep", tag=victim, channel=channel, profile=1, initial_seq=1000 + victim)
             times = await self.timed_flow_write(victim, entry, at=n0 + due - 150)
-            writes.append((victim, entry, *times, None))
+            writes.append((victim, *times))
             flows[victim] = entry
         for number, (due, victim, mode, _) in enumerate(self.LATE):
             if number:
@@ -175,48 +159,40 @@ class StaleCellsAndEnables(HazardTest):
             await self.bench.wait_cycle(n0 + due - 60)
             entry = FlowConfig(enable=mode == "keep", tag=victim, channel=self.LATE_CHANNEL, initial_seq=1000 + victim)
             times = await self.timed_flow_write(victim, entry, at=n0 + due)
-            writes.append((victim, entry, *times, None))
+            writes.append((victim, *times))
             flows[victim] = entry
             self.bench.credit.add(n0 + due + self.RETURN_AFTER, 0, self.LATE_CHANNEL, 1)
+        enables = {}
         for due, victim, distance, _ in self.ENABLES:
             disabled = FlowConfig(enable=False, tag=victim, channel=0)
             times = await self.timed_flow_write(victim, disabled, at=n0 + due - 150)
-            writes.append((victim, disabled, *times, None))
+            writes.append((victim, *times))
             entry = self.enabled_entry(victim, 2000 + victim)
-            times = await self.timed_flow_write(victim, entry, at=n0 + due - CHOICE_LEAD + distance - delay)
-            writes.append((victim, entry, *times, 2000 + victim))
+            at = n0 + due - CHOICE_LEAD + distance - self.command_lead()
+            enables[victim] = await self.timed_flow_write(victim, entry, at=at)
             flows[victim] = entry
         await self.bench.wait_cycle(n0 + self.END)
         await self.drain(stop_at=self.cycle + 20)
-
-        # an enable is placed in the model at its fitted cycle, a rewrite at the last cycle it can
-        # have been performed in, which is well before its cell is chosen
-        fitted = {}
-        for flow, entry, issued, accepted, idle, seq in writes:
-            cycle = idle
-            if seq is not None:
-                cycle = self.fitted_write_cycle(flow, seq)
-                if cycle is None:
-                    board.error(f"flow {flow}: no second cell after the enable issued in cycle {issued}")
-                    cycle = issued + delay
-                board.expect(accepted <= cycle <= idle, f"flow {flow}: enable performed in cycle {cycle}, outside"
-                                                        f" the TBL_CMD write in {accepted} and the idle read in {idle}")
-                fitted[flow] = cycle
-            self.model.schedule_flow_write(cycle, flow, entry)
         self.replay()
 
+        for flow, issued, accepted, idle in writes + [(flow, *times) for flow, times in enables.items()]:
+            performed = self.model.write_cycle(accepted, flow)
+            board.expect(performed is not None and performed <= idle,
+                         f"flow {flow}: model performs the write accepted in {accepted} in {performed},"
+                         f" TBL_CMD found idle in {idle}")
         drops = {cell.flow: cycle for cycle, cell in self.model.dropped}
         distances = []
         for due, victim, wanted, _ in self.ENABLES:
             drop = drops.get(victim)
             board.expect(drop is not None, f"flow {victim}: the model dropped no cell")
-            if drop is not None and victim in fitted:
-                distances.append(fitted[victim] - drop)
+            performed = self.model.write_cycle(enables[victim][1], victim)
+            if drop is not None and performed is not None:
+                distances.append(performed - drop)
         board.notes.append(f"enables performed {distances} cycles after their drops")
         board.expect({1, 2} <= set(distances),
                      f"enables performed {distances} cycles after their drops, 1 and 2 wanted")
-        for flow, entry, issued, accepted, idle, seq in writes:
-            if flow in drops and seq is None:
+        for flow, issued, accepted, idle in writes:
+            if flow in drops:
                 board.expect(idle + 1 < drops[flow], f"flow {flow}: rewrite not done before the drop in {drops[flow]}")
         rewritten = [victim for _, victim, _, _, _ in self.QUEUED] + [victim for _, victim, _, _ in self.LATE]
         rewritten += [victim for _, victim, _, _ in self.ENABLES] + [probe]
@@ -374,14 +350,12 @@ class BackToBackStops(HazardTest):
                                initial_seq=7000 + 100 * run)
             issued, accepted, idle = await self.timed_flow_write(side + 2, entry)
             board.expect(idle < n0 + self.STALE_DUE - 4, f"run {run}: rewrite done in cycle {idle}")
-            self.model.schedule_flow_write(idle, side + 2, entry)
             flows[side + 2] = entry
             if run == self.REWRITE_RUN:
                 await self.bench.wait_cycle(n0 + 110)
                 entry = FlowConfig(enable=True, tag=side + 1, channel=5, profile=2, start_offset=100, initial_seq=5000)
                 issued, accepted, idle = await self.timed_flow_write(side + 1, entry)
                 board.expect(idle < fire - 2, f"rewrite done in cycle {idle}, the stop fires in {fire}")
-                self.model.schedule_flow_write(idle, side + 1, entry)
                 flows[side + 1] = entry
             await self.bench.wait_cycle(fire + 1)
             await self.regs.wait_status_clear("RUNNING", limit=self.env.flows_per_port + 2000)
@@ -413,8 +387,7 @@ class WritesAtTheChoice(HazardTest):
     before to three cycles after the choice of the first cell, so it meets that choice and the
     forming of the second cell. A double rewrite makes the first cell stale well ahead, and a
     second write is aimed at one cycle before to three after the drop, so it meets the forming
-    of the replacement. An enable of an idle flow before and after the sweep gives the cycle in
-    which a write is performed, counted from the TBL_CMD write handshake.
+    of the replacement. An enable of an idle flow comes before and after the sweep.
     """
 
     SEED = 7
@@ -437,15 +410,6 @@ class WritesAtTheChoice(HazardTest):
             found.append((side + 8 + number, base + self.SPACING * number, aim, True))
         return found
 
-    def fitted_enable(self, flow, seq):
-        """The cycle an enable was performed, from its first cell."""
-        port = flow // self.env.flows_per_port
-        for record in self.bench.tx.cells[port]:
-            data = record["data"]
-            if int.from_bytes(data[0:2], "little") == flow and int.from_bytes(data[4:8], "little") == seq:
-                return record["first"] - 2 - self.PROBE_OFFSET
-        return None
-
     async def scenario(self):
         profiles = [
             Profile(length=64, a=ONCE),
@@ -459,57 +423,45 @@ class WritesAtTheChoice(HazardTest):
         board = self.scoreboard
         n0 = await self.start_run()
         writes = []
-        delays = []
 
         async def probe(flow, run_cycle):
             entry = FlowConfig(enable=True, tag=flow, channel=flow % 8, start_offset=self.PROBE_OFFSET,
                                initial_seq=3000 + flow)
             issued, accepted, idle = await self.timed_flow_write(flow, entry, at=n0 + run_cycle)
+            writes.append((accepted, idle, flow))
             flows[flow] = entry
-            await self.bench.wait_cycle(n0 + run_cycle + self.PROBE_OFFSET + 60)
-            performed = self.fitted_enable(flow, 3000 + flow)
-            board.expect(performed is not None, f"probe flow {flow}: no first cell")
-            if performed is not None:
-                board.expect(accepted <= performed <= idle, f"probe flow {flow}: performed in {performed}, outside"
-                                                            f" the TBL_CMD write in {accepted} and the idle read in {idle}")
-                delays.append(performed - accepted)
-                writes.append((performed, flow, entry))
-            board.notes.append(f"probe flow {flow}: TBL_CMD issued in {issued}, written in {accepted},"
-                               f" performed in {performed}")
-            return performed - issued if performed is not None else 4
 
         flow, run_cycle = self.PROBES[0]
-        lead = await probe(flow, run_cycle)
-        delay = delays[0] if delays else 4
+        await probe(flow, run_cycle)
 
-        aimed = []
+        choices = {}
         for flow, due, aim, double in self.victims():
             choice = n0 + due - CHOICE_LEAD
+            choices[flow] = choice
             if double:
                 entry = FlowConfig(enable=True, tag=flow, channel=flow % 8, profile=1, initial_seq=1000 + flow)
                 issued, accepted, idle = await self.timed_flow_write(flow, entry, at=choice - self.AHEAD)
-                writes.append((accepted + delay, flow, entry))
+                writes.append((accepted, idle, flow))
             entry = FlowConfig(enable=True, tag=flow, channel=flow % 8, profile=0, initial_seq=2000 + flow)
-            issued, accepted, idle = await self.timed_flow_write(flow, entry, at=choice + aim - lead)
-            writes.append((accepted + delay, flow, entry))
-            aimed.append((flow, accepted + delay - choice))
+            issued, accepted, idle = await self.timed_flow_write(flow, entry, at=choice + aim - self.command_lead())
+            writes.append((accepted, idle, flow))
             flows[flow] = entry
 
         flow, run_cycle = self.PROBES[1]
         await probe(flow, run_cycle)
         await self.drain(stop_at=self.cycle + 20)
-        board.notes.append(f"writes performed from the TBL_CMD handshake after {delays} cycles, (flow, cycle"
-                           f" relative to the first choice) {aimed}")
-        board.expect(len(set(delays)) == 1, f"the probes found different delays {delays}")
-        for cycle, flow, entry in writes:
-            self.model.schedule_flow_write(cycle, flow, entry)
         self.replay()
 
         # meetings in the model: a write in the cycle of its cell's choice, in the forming cycle of
         # the flow's next cell, and a second write in the forming cycle of a replacement
         performed = {}
-        for cycle, flow, _ in writes:
+        for accepted, idle, flow in writes:
+            cycle = self.model.write_cycle(accepted, flow)
+            board.expect(cycle is not None and cycle <= idle, f"flow {flow}: model performs the write accepted in"
+                                                              f" {accepted} in {cycle}, TBL_CMD found idle in {idle}")
             performed.setdefault(flow, []).append(cycle)
+        aimed = [(flow, cycles[-1] - choices[flow]) for flow, cycles in performed.items() if flow in choices]
+        board.notes.append(f"writes performed (flow, cycle relative to the first choice) {aimed}")
         single = {flow: cycles[0] for flow, cycles in performed.items() if len(cycles) == 1}
         second = {flow: cycles[1] for flow, cycles in performed.items() if len(cycles) == 2}
         at_choice = [cell.flow for cycle, cell in self.model.dropped if single.get(cell.flow) == cycle]

@@ -1,7 +1,7 @@
 import pyuvm
 
 from dv.env.jtg_env import JtgTest
-from dv.model.emission import FlowConfig, NUM_CHANNELS, Profile, cycles
+from dv.model.emission import FlowConfig, NUM_CHANNELS, Profile, TABLE_WRITE_DELAY, cycles
 
 PARAMETER_SETS = [
     dict(NUM_PORTS=2, FLOWS_PER_PORT=64, WINDOW=32),
@@ -14,7 +14,6 @@ ONCE = cycles(60000)
 START_AHEAD = 100
 FIRST_ISSUE = 2
 BAND = 200
-PROBE_OFFSET = 40
 
 
 class StartWriteTest(JtgTest):
@@ -25,10 +24,6 @@ class StartWriteTest(JtgTest):
     its own, from 120 + BAND k on, where only that flow's cells fall due. A first cell enabled
     during the start is due at least 140 cycles into the run, with nothing else due near it on
     its port, so it is sent in its due cycle whatever its placement cycle.
-
-    The specification gives no delay from the TBL_CMD write to the cycle a flow write is
-    performed. A first run measures it with an enable of an idle flow, and every later write is
-    taken to be performed that many cycles after its TBL_CMD handshake.
     """
 
     CYCLE_LIMIT = 60_000
@@ -46,8 +41,6 @@ class StartWriteTest(JtgTest):
         self.data_words = [None] * 4
         self.entries = {}
         self.writes = []
-        self.delay = None
-        self.lead = None
 
         # how long a write of four data words, an index and a command takes
         began = self.cycle
@@ -80,7 +73,7 @@ class StartWriteTest(JtgTest):
     async def run_with_writes(self, plan):
         """One run whose start meets the writes of plan, a list of (kind, delta)."""
         side = self.env.flows_per_port
-        lead = self.lead if self.lead is not None else 8
+        lead = self.command_lead()
         writes_needed = len(self.entries) + len(plan) + 4
         fire = self.cycle + START_AHEAD + writes_needed * self.period
         targets = []
@@ -114,69 +107,27 @@ class StartWriteTest(JtgTest):
         await self.bench.wait_cycle(stop + 1)
         await self.regs.wait_status_clear("RUNNING", limit=side + 2000)
 
-    def fitted(self, write):
-        """The cycle an enable of a placed flow was performed, from its first cell, or None."""
-        port = write["flow"] // self.env.flows_per_port
-        seq = write["entry"].initial_seq
-        for record in self.bench.tx.cells[port]:
-            data = record["data"]
-            if int.from_bytes(data[0:2], "little") == write["flow"] and int.from_bytes(data[4:8], "little") == seq \
-                    and record["first"] > write["fire"]:
-                return record["first"] - 2 - write["entry"].start_offset
-        return None
-
-    async def calibrate(self):
-        """A run with an enable of an idle flow, whose first cell gives the cycle the write was performed."""
-        probe = self.env.flows_per_port - 1
-        n0 = await self.start_run()
-        entry = FlowConfig(enable=True, tag=probe, channel=1, start_offset=PROBE_OFFSET, initial_seq=900)
-        await self.bench.wait_cycle(n0 + 10)
-        write = await self.timed_write(probe, entry, at=n0 + 60)
-        await self.bench.wait_cycle(n0 + 60 + PROBE_OFFSET + 40)
-        stop = await self.stop_run(self.cycle + 20)
-        await self.bench.wait_cycle(stop + 1)
-        await self.regs.wait_status_clear("RUNNING", limit=self.env.flows_per_port + 2000)
-        found = None
-        for record in self.bench.tx.cells[0]:
-            data = record["data"]
-            if int.from_bytes(data[0:2], "little") == probe and int.from_bytes(data[4:8], "little") == 900:
-                found = record["first"] - 2 - PROBE_OFFSET
-        self.scoreboard.expect(found is not None, "calibration enable: no first cell")
-        write["performed"] = found if found is not None else write["accepted"] + 4
-        self.delay = write["performed"] - write["accepted"]
-        self.lead = write["performed"] - write["issued"]
-        self.scoreboard.notes.append(f"calibration: performed {self.delay} cycles after the TBL_CMD handshake,"
-                                     f" {self.lead} after its issue")
-
     async def scenario(self):
         await self.prepare()
-        await self.calibrate()
         for plan in self.PLAN:
             await self.run_with_writes(plan)
         await self.finish([self.KIND])
 
     async def finish(self, kinds):
         await self.drain(quiet=100)
+        self.replay()
         board = self.scoreboard
         side = self.env.flows_per_port
         met = {kind: set() for kind in kinds}
         for write in self.writes:
-            performed = write.get("performed", write["accepted"] + self.delay)
-            if "kind" in write:
+            performed = self.model.write_cycle(write["accepted"], write["flow"])
+            write["performed"] = performed
+            board.expect(performed is not None and performed <= write["idle"],
+                         f"flow {write['flow']}: model performs the write accepted in {write['accepted']} in"
+                         f" {performed}, TBL_CMD found idle in {write['idle']}")
+            if "kind" in write and performed is not None:
                 index = write["flow"] % side
-                placed = write["fire"] + 2 + index
-                if write["kind"] == "enable" and performed > placed:
-                    found = self.fitted(write)
-                    board.expect(found == performed, f"enable of flow {write['flow']}: performed in {found}, "
-                                                     f"{performed} from the calibration")
-                board.expect(write["accepted"] <= performed <= write["idle"],
-                             f"flow {write['flow']}: performed in {performed}, outside the TBL_CMD handshake in"
-                             f" {write['accepted']} and the idle read in {write['idle']}")
                 met.setdefault(write["kind"], set()).add(index - (performed - write["fire"] - 2))
-            elif "performed" not in write:
-                performed = write["idle"]
-            self.model.schedule_flow_write(performed, write["flow"], write["entry"])
-        self.replay()
 
         board.notes.append(f"flow index minus the index placed in the write's cycle, met per kind {met}")
         for kind in kinds:
@@ -209,7 +160,7 @@ class EnablesDuringStart(StartWriteTest):
     """Enables of disabled flows whose placement falls before, in and after the write's cycle.
 
     A flow that the start has passed over as disabled gets a first cell due w + 2 + start
-    offset, which gives the cycle w of the write, and w must agree with the calibration.
+    offset, so its emission shows the cycle w of the write.
     """
 
     PLAN = [
@@ -243,7 +194,6 @@ class EnableDueBeforeZero(StartWriteTest):
 
     async def scenario(self):
         await self.prepare()
-        await self.calibrate()
         side = self.env.flows_per_port
         flow = side - 8
         for other, config in sorted(self.entries.items()):
@@ -260,10 +210,93 @@ class EnableDueBeforeZero(StartWriteTest):
         self.model.schedule_start(fired)
         n0 = fired + side + 16
         entry = FlowConfig(enable=True, tag=flow, channel=flow % 8, start_offset=10, initial_seq=700)
-        write = await self.timed_write(flow, entry, at=n0 - 15 - self.lead)
+        write = await self.timed_write(flow, entry, at=n0 - 15 - self.command_lead())
         write.update(kind="enable", fire=fired)
         await self.bench.wait_cycle(n0 + 200)
         stop = await self.stop_run(self.cycle + 20)
         await self.bench.wait_cycle(stop + 1)
         await self.regs.wait_status_clear("RUNNING", limit=side + 2000)
         await self.finish([])
+
+
+@pyuvm.test()
+class WritesWaitForPlacements(StartWriteTest):
+    """Flow writes that fall in a placement of another flow of their port, or while an enable of
+    the port is pending.
+
+    The start places a block of enabled flows of port 0 in consecutive cycles. An enable of a flow
+    that the start has passed is aimed into that block, and a second enable follows while the
+    first is pending. During the run, enables of idle flows of port 1 are aimed at and next to
+    the placement cycles of the successors of a flow with a gap of 50 cycles. A pending enable is
+    formed before the next TBL_CMD write can be accepted during a run, so the run has no pending
+    case.
+    """
+
+    BLOCK = range(8, 24)
+    PASSED = (4, 5)
+    STEADY = 1
+    GAP = 50
+    FIRST_PLACEMENT = 1100
+    AIMS = (-1, 0, 1, 0, 2, 0)
+
+    async def scenario(self):
+        await self.prepare()
+        await self.write_profile(2, Profile(length=64, a=cycles(self.GAP)))
+        await self.apply_profiles()
+        board = self.scoreboard
+        side = self.env.flows_per_port
+        block = [flow for flow in self.BLOCK] + [side - 1]
+        for flow in block:
+            await self.timed_write(flow, FlowConfig(enable=True, tag=flow, channel=flow % 8,
+                                                    start_offset=300 + 4 * (flow - self.BLOCK.start)))
+        steady = side + self.STEADY
+        await self.timed_write(steady, FlowConfig(enable=True, tag=steady, channel=2, profile=2,
+                                                  start_offset=self.FIRST_PLACEMENT - 2 * self.GAP))
+
+        fire = self.cycle + START_AHEAD
+        time = self.env.timebase.time(fire)
+        await self.regs.write64("START_TIME_LO", time)
+        bvalid = await self.regs.control("ARM_START")
+        fired = self.env.timebase.fire_cycle(bvalid, time)
+        board.expect(fired == fire, f"start fires in cycle {fired}, wanted in {fire}")
+        self.model.schedule_start(fired)
+        n0 = fired + side + 16
+
+        # the first enable falls among the block's placements, the second while the first is pending
+        middle = fired + 4 + self.BLOCK.start + len(self.BLOCK) // 2
+        enables = []
+        for number, flow in enumerate(self.PASSED):
+            entry = FlowConfig(enable=True, tag=flow, channel=flow % 8, start_offset=side + 180,
+                               initial_seq=600 + flow)
+            at = middle - self.command_lead() if number == 0 else None
+            enables.append(await self.timed_write(flow, entry, at=at))
+
+        # enables of idle flows at and next to the placements of the steady flow's successors
+        run_writes = []
+        for number, aim in enumerate(self.AIMS):
+            flow = side + 2 + number
+            placement = n0 + self.FIRST_PLACEMENT + 2 * self.GAP * number
+            entry = FlowConfig(enable=True, tag=flow, channel=3, start_offset=120, initial_seq=800 + number)
+            run_writes.append(await self.timed_write(flow, entry, at=placement + aim - self.command_lead()))
+        await self.bench.wait_cycle(n0 + self.FIRST_PLACEMENT + 2 * self.GAP * len(self.AIMS) + 200)
+        stop = await self.stop_run(self.cycle + 20)
+        await self.bench.wait_cycle(stop + 1)
+        await self.regs.wait_status_clear("RUNNING", limit=side + 2000)
+        await self.finish([])
+
+        # the cases met, by the cycles of the TBL_CMD writes
+        block_placements = {fired + 4 + flow for flow in self.BLOCK}
+        first, second = enables
+        found = [(write["accepted"] - fired, write["performed"] - fired) for write in enables]
+        board.notes.append(f"start enables (accepted, performed) {found} cycles after the start fired")
+        board.expect(first["accepted"] + TABLE_WRITE_DELAY in block_placements,
+                     "the first enable does not fall among the start's placements")
+        board.expect(first["performed"] is not None
+                     and first["performed"] < second["accepted"] + TABLE_WRITE_DELAY <= fired + side + 2,
+                     "the second enable does not fall while the first is pending")
+        successors = {cell.chosen + 2 for cell in self.model.sent if cell.flow == steady}
+        met = [write for write in run_writes if write["accepted"] + TABLE_WRITE_DELAY in successors]
+        board.notes.append(f"run enables (accepted, performed) "
+                           f"{[(write['accepted'], write['performed']) for write in run_writes]}, "
+                           f"{len(met)} falling in a successor's placement")
+        board.expect(len(met) >= 2, f"{len(met)} run enables fall in a successor's placement, 2 wanted")
