@@ -399,7 +399,8 @@ in the middle of the block, and a second enable is accepted while the first is
 pending, so it waits for the end of the start. During the run, six enables of
 idle flows of port 1 are aimed at and next to the placement cycles of the
 successors of a flow with a gap of 50 cycles, and at least two must fall in
-such a placement. Every cell, the slip table of every written flow and the port
+such a placement. Two more are aimed at the placements of the replacements of
+two stale cells, and at least one must fall there. Every cell, the slip table of every written flow and the port
 counters are compared with the model. An enable is formed within two cycles of
 its write during a run, before the next ``TBL_CMD`` write can be accepted, so no
 write can meet a pending enable then.

@@ -227,9 +227,9 @@ class WritesWaitForPlacements(StartWriteTest):
     The start places a block of enabled flows of port 0 in consecutive cycles. An enable of a flow
     that the start has passed is aimed into that block, and a second enable follows while the
     first is pending. During the run, enables of idle flows of port 1 are aimed at and next to
-    the placement cycles of the successors of a flow with a gap of 50 cycles. A pending enable is
-    formed before the next TBL_CMD write can be accepted during a run, so the run has no pending
-    case.
+    the placement cycles of the successors of a flow with a gap of 50 cycles, and at the
+    placements of replacements after two drops. A pending enable is formed before the next
+    TBL_CMD write can be accepted during a run, so the run has no pending case.
     """
 
     BLOCK = range(8, 24)
@@ -238,6 +238,7 @@ class WritesWaitForPlacements(StartWriteTest):
     GAP = 50
     FIRST_PLACEMENT = 1100
     AIMS = (-1, 0, 1, 0, 2, 0)
+    REPLACED = (2525, 2725)
 
     async def scenario(self):
         await self.prepare()
@@ -252,6 +253,9 @@ class WritesWaitForPlacements(StartWriteTest):
         steady = side + self.STEADY
         await self.timed_write(steady, FlowConfig(enable=True, tag=steady, channel=2, profile=2,
                                                   start_offset=self.FIRST_PLACEMENT - 2 * self.GAP))
+        for number, due in enumerate(self.REPLACED):
+            victim = side + 10 + number
+            await self.timed_write(victim, FlowConfig(enable=True, tag=victim, channel=4, start_offset=due))
 
         fire = self.cycle + START_AHEAD
         time = self.env.timebase.time(fire)
@@ -278,7 +282,16 @@ class WritesWaitForPlacements(StartWriteTest):
             placement = n0 + self.FIRST_PLACEMENT + 2 * self.GAP * number
             entry = FlowConfig(enable=True, tag=flow, channel=3, start_offset=120, initial_seq=800 + number)
             run_writes.append(await self.timed_write(flow, entry, at=placement + aim - self.command_lead()))
-        await self.bench.wait_cycle(n0 + self.FIRST_PLACEMENT + 2 * self.GAP * len(self.AIMS) + 200)
+
+        # enables at the placements of replacements, each after a rewrite that makes a cell stale
+        replaced_writes = []
+        for number, due in enumerate(self.REPLACED):
+            victim = side + 10 + number
+            await self.timed_write(victim, FlowConfig(enable=True, tag=victim, channel=4, initial_seq=900 + number))
+            flow = side + 8 + number
+            entry = FlowConfig(enable=True, tag=flow, channel=3, start_offset=110, initial_seq=850 + number)
+            replaced_writes.append(await self.timed_write(flow, entry, at=n0 + due - self.command_lead()))
+        await self.bench.wait_cycle(n0 + max(self.REPLACED) + 300)
         stop = await self.stop_run(self.cycle + 20)
         await self.bench.wait_cycle(stop + 1)
         await self.regs.wait_status_clear("RUNNING", limit=side + 2000)
@@ -300,3 +313,9 @@ class WritesWaitForPlacements(StartWriteTest):
                            f"{[(write['accepted'], write['performed']) for write in run_writes]}, "
                            f"{len(met)} falling in a successor's placement")
         board.expect(len(met) >= 2, f"{len(met)} run enables fall in a successor's placement, 2 wanted")
+        replacements = {cycle + 2 for cycle, cell in self.model.dropped}
+        met = [write for write in replaced_writes if write["accepted"] + TABLE_WRITE_DELAY in replacements]
+        board.notes.append(f"enables at replacements (accepted, performed) "
+                           f"{[(write['accepted'], write['performed']) for write in replaced_writes]}, "
+                           f"model drops in {sorted(cycle for cycle, _ in self.model.dropped)}")
+        board.expect(met, "no run enable falls in a replacement's placement")
