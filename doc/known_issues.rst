@@ -171,13 +171,10 @@ Verification
        takes no flow write from the run start until the scan runs, although the
        unit allows them. With flow writes in every cycle its tasks had reached
        only 23 cycles after 25 minutes on a machine loaded about twice over,
-       far past the 480 s limit. Each of its nine tasks takes 63 s to 140 s of
-       processor time, and took up to 285 s of the 480 s limit on a machine
-       loaded about one and a half times over (``make formal``).
-   * - The scheduler list proof's tasks run close to their time limit
-     - In a clean-clone CI run, beside coverage, its nine tasks took 234 s to
-       413 s of the 480 s limit of ``make formal``. A slower or busier machine
-       can stop one, which fails the run.
+       far past the time limits of ``make formal``. On two cores of a loaded
+       machine each of its nine tasks took 70 s to 179 s of processor time, of
+       the 900 s that ``make formal`` allows each process (``make formal`` in
+       a two-core CI run).
    * - No wait bound of one cell is proved
      - The emission rule lets every cell due no later than a waiting one go
        first, and a gap below one cycle gives a flow many such cells in a row,
