@@ -1,7 +1,8 @@
 import pyuvm
 
 from dv.env.jtg_env import JtgTest
-from dv.model.emission import CHOICE_LEAD, FlowConfig, KIND_ON_OFF, Profile, cycles
+from dv.model.cell import decode_header
+from dv.model.emission import CHOICE_LEAD, CREDIT_RETURN_DELAY, FlowConfig, KIND_ON_OFF, Profile, cycles
 from dv.model.fabric import FabricSettings
 
 PARAMETER_SETS = [dict(NUM_PORTS=2, FLOWS_PER_PORT=64, WINDOW=32)]
@@ -477,3 +478,208 @@ class WritesAtTheChoice(HazardTest):
         victims = [flow for flow, _, _, _ in self.victims()]
         probes = [flow for flow, _ in self.PROBES]
         await self.check_run(flows, full=victims[:2] + probes[:1], rewritten=victims + probes)
+
+
+@pyuvm.test()
+class DrainMeetsNewDues(HazardTest):
+    """A channel waits without credit while five cells of different flows fall due, then takes credit
+    for all of them as a further flow of the channel falls due.
+
+    Port 0 sends 64-byte cells on channel 2 and port 1 96-byte cells on channel 7, so the choices after
+    a return come two or three cycles apart. The waiting flows repeat every 100 cycles and the sweeping
+    flow every 101, so its cell falls due one cycle later in each period, from four cycles before to
+    nine cycles after the first choice after the return. The fabric withholds every credit. The first
+    period runs on the initial credit, and the testbench returns six credits in each later period.
+    """
+
+    FABRIC = FabricSettings(withhold=1.0)
+    SEED = 17
+    PERIOD = 100
+    PERIODS = 15
+    RETURN_AFTER = 20
+    SWEEP_FIRST = -4
+    # due offsets of the waiting flows, out of flow order and with a tie
+    WAITING = (3, 0, 4, 0, 1)
+    SWEEPING = 8
+    # port, channel, cell length, first due of the waiting flows
+    CHANNELS = ((0, 2, 64, 200), (1, 7, 96, 250))
+
+    def flows(self):
+        side = self.env.flows_per_port
+        flows = {}
+        for number, (port, channel, _, first) in enumerate(self.CHANNELS):
+            for index, offset in enumerate(self.WAITING):
+                flow = port * side + 1 + index
+                flows[flow] = FlowConfig(enable=True, tag=flow, channel=channel, profile=2 * number,
+                                         start_offset=first + offset)
+            # falls due SWEEP_FIRST cycles from the first choice after the return of the second period
+            due = first + self.RETURN_AFTER + CREDIT_RETURN_DELAY + CHOICE_LEAD + self.SWEEP_FIRST - 1
+            flow = port * side + self.SWEEPING
+            flows[flow] = FlowConfig(enable=True, tag=flow, channel=channel, profile=2 * number + 1,
+                                     start_offset=due)
+        return flows
+
+    async def scenario(self):
+        profiles = []
+        for _, _, length, _ in self.CHANNELS:
+            profiles += [Profile(length=length, a=cycles(self.PERIOD)), Profile(length=length, a=cycles(self.PERIOD + 1))]
+        flows = self.flows()
+        returned = len(self.WAITING) + 1
+        await self.program(profiles, flows, credit=returned, channels=[channel for _, channel, _, _ in self.CHANNELS])
+        board = self.scoreboard
+        n0 = await self.start_run(lead=150)
+        returns = {}
+        for port, channel, _, first in self.CHANNELS:
+            returns[port] = [n0 + first + self.PERIOD * number + self.RETURN_AFTER for number in range(1, self.PERIODS)]
+            for cycle in returns[port]:
+                self.bench.credit.add(cycle, port, channel, returned)
+        await self.bench.wait_cycle(n0 + max(first for _, _, _, first in self.CHANNELS) + self.PERIOD * self.PERIODS)
+        await self.drain(stop_at=self.cycle + 20)
+        self.replay()
+
+        # each return transferred in its own cycle
+        transfers = {(port, cycle) for cycle, port, _, _ in self.bench.credit.transfers}
+        for port, cycles_wanted in returns.items():
+            late = [cycle for cycle in cycles_wanted if (port, cycle) not in transfers]
+            board.expect(not late, f"port {port}: credit returns not transferred in their cycles {late[:4]}")
+
+        # every cell of every period leaves, whatever the model says
+        sent = self.sent_by_tag()
+        short = {flow: sent.get(config.tag, 0) for flow, config in flows.items() if sent.get(config.tag, 0) != self.PERIODS}
+        board.expect(not short, f"flows that did not send {self.PERIODS} cells (flow: cells) {short}")
+
+        # where the sweeping cell fell due against the first three choices after each return
+        side = self.env.flows_per_port
+        for port, channel, _, _ in self.CHANNELS:
+            sweeping = [cell for cell in self.model.sent if cell.flow == port * side + self.SWEEPING]
+            met = [set() for _ in range(3)]
+            for number, returned_in in enumerate(returns[port], start=1):
+                picks = [record.cycle for record in self.model.choices
+                         if record.port == port and record.channel == channel and record.cycle > returned_in][:3]
+                board.expect(picks and picks[0] == returned_in + CREDIT_RETURN_DELAY,
+                             f"port {port}: first choice after the return in {returned_in} in {picks[:1]}")
+                if number < len(sweeping):
+                    falls = n0 + sweeping[number].due - CHOICE_LEAD
+                    for place, pick in enumerate(picks):
+                        met[place].add(falls - pick)
+            board.notes.append(f"port {port}: sweeping cell falls due against the first three choices {met}")
+            for place, found in enumerate(met):
+                board.expect(set(range(-3, 4)) <= found,
+                             f"port {port}: choice {place + 1} after a return met at {sorted(found)}, -3 to 3 wanted")
+        for text in self.first_differences():
+            board.notes.append(f"first difference: {text}")
+        await self.check_run(flows, full=list(flows))
+
+
+@pyuvm.test()
+class StopsAroundADrop(HazardTest):
+    """Run stops swept from three cycles before to three cycles after the drop of a stale cell, each
+    followed by a run that shows the sequence the rewritten flow resumes from.
+
+    The victim's first cell is due in run cycle 152 on channel 1 of port 0. Early in the run a rewrite,
+    kept enabled, gives it a new channel, length and initial sequence, so the cell is dropped in run
+    cycle 150 and its replacement is due at once. After each stop a second run is started with the same
+    entries and runs past the victim's first cell. The block is otherwise idle in the first variant. In
+    the second a gap 3.0 flow on channel 3 of port 0 is due in run cycle 152 as well, so the drop takes
+    its choice.
+    """
+
+    CYCLE_LIMIT = 60_000
+    SEED = 19
+    VICTIM = 5
+    BUSY = 9
+    VICTIM_DUE = 152
+    BUSY_OFFSET = 11
+    SWEEP = range(-3, 4)
+    VARIANTS = ("idle", "busy")
+
+    def original(self, number):
+        return FlowConfig(enable=True, tag=self.VICTIM, channel=1, profile=0, start_offset=self.VICTIM_DUE,
+                          initial_seq=0x100 * number)
+
+    def rewritten(self, number):
+        return FlowConfig(enable=True, tag=self.VICTIM, channel=2, profile=1, start_offset=self.VICTIM_DUE,
+                          initial_seq=5000 + 10 * number)
+
+    async def stop_and_wait(self, at_cycle):
+        fire = await self.stop_run(at_cycle)
+        await self.bench.wait_cycle(fire + 1)
+        await self.regs.wait_status_clear("RUNNING", limit=self.env.flows_per_port + 2000)
+        return fire
+
+    async def scenario(self):
+        profiles = [
+            Profile(length=64, a=ONCE),
+            Profile(length=128, a=ONCE),
+            Profile(length=64, a=cycles(3)),
+        ]
+        busy_entry = FlowConfig(enable=True, tag=self.BUSY, channel=3, profile=2, start_offset=self.BUSY_OFFSET)
+        flows = {
+            self.VICTIM: self.original(0),
+            self.BUSY: FlowConfig(enable=False, tag=self.BUSY, channel=3, profile=2, start_offset=self.BUSY_OFFSET),
+        }
+        await self.program(profiles, flows, credit=64)
+        board = self.scoreboard
+        drop_at = self.VICTIM_DUE - CHOICE_LEAD
+        runs = []
+        number = 0
+        for variant in self.VARIANTS:
+            if variant == "busy":
+                await self.timed_flow_write(self.BUSY, busy_entry)
+                flows[self.BUSY] = busy_entry
+            for offset in self.SWEEP:
+                if number:
+                    await self.timed_flow_write(self.VICTIM, self.original(number))
+                n0 = await self.start_run(lead=150)
+                await self.bench.wait_cycle(n0 + 20)
+                entry = self.rewritten(number)
+                issued, accepted, idle = await self.timed_flow_write(self.VICTIM, entry)
+                board.expect(idle < n0 + drop_at - 4, f"run from {n0}: rewrite done in cycle {idle}")
+                flows[self.VICTIM] = entry
+                fire = await self.stop_and_wait(n0 + drop_at + offset)
+                board.expect(fire == n0 + drop_at + offset,
+                             f"run from {n0}: stop fires in cycle {fire}, wanted in {n0 + drop_at + offset}")
+                again = await self.start_run(lead=150)
+                await self.bench.wait_cycle(again + self.VICTIM_DUE + 40)
+                end = await self.stop_and_wait(self.cycle + 20)
+                runs.append(dict(variant=variant, offset=offset, n0=n0, fire=fire, again=again, end=end,
+                                 seq=entry.initial_seq, accepted=accepted, idle=idle))
+                number += 1
+        await self.drain()
+        self.replay()
+
+        # the stop against the model's drop, and the victim's cells on either side of it
+        met = {variant: set() for variant in self.VARIANTS}
+        for run in runs:
+            where = f"{run['variant']} run from {run['n0']}, stop {run['fire'] - run['n0'] - drop_at:+d}"
+            performed = self.model.write_cycle(run["accepted"], self.VICTIM)
+            board.expect(performed is not None and performed <= run["idle"],
+                         f"{where}: model performs the rewrite in {performed}, TBL_CMD found idle in {run['idle']}")
+            drops = [cycle for cycle, cell in self.model.dropped if cell.flow == self.VICTIM and cell.origin == run["n0"]]
+            predicted = run["n0"] + drop_at
+            if run["fire"] >= predicted:
+                board.expect(drops == [predicted], f"{where}: model drops in {drops}, {predicted} wanted")
+            else:
+                board.expect(not drops, f"{where}: model drops in {drops} after the stop")
+            met[run["variant"]].add(run["fire"] - predicted)
+
+            # a replacement sent before the stop takes the initial sequence, so the next run starts after it
+            before, after = [], []
+            for record in self.bench.tx.cells[0]:
+                header = decode_header(record["data"])
+                if header.tag != self.VICTIM:
+                    continue
+                if run["n0"] <= record["first"] < run["again"]:
+                    before.append(header.seq)
+                elif run["again"] <= record["first"] <= run["end"] + 10:
+                    after.append(header.seq)
+            wanted = [(run["seq"] + len(before)) & 0xFFFF_FFFF]
+            board.notes.append(f"{where}: victim sent {before} before the stop and {after} in the next run")
+            board.expect(before in ([], [run["seq"]]), f"{where}: victim sent {before} before the stop")
+            board.expect(after == wanted, f"{where}: victim sent {after} in the next run, {wanted} wanted")
+        board.notes.append(f"stops against the drop {met}")
+        for variant, found in met.items():
+            board.expect(set(self.SWEEP) <= found, f"{variant}: stops met the drop at {sorted(found)}")
+        for text in self.first_differences():
+            board.notes.append(f"first difference: {text}")
+        await self.check_run(flows, full=[self.VICTIM, self.BUSY], rewritten=[self.VICTIM])
