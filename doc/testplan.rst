@@ -234,6 +234,8 @@ parameter range below names the other sets. ``test_top_rx_classes`` sends
        three cycles after a drop, writes swept over the choice of their cell
        and over the forming of a replacement, crowded wheel queues, late
        queues of one cell, dues two cycles apart, stops swept across a choice
+       and across a drop, a channel emptied by a credit return while another
+       cell of it falls due
      - ``test_no_choice_in_the_cycle_after_a_drop``,
        ``test_enable_placed_after_choice_or_drop``,
        ``test_write_in_the_choice_cycle_comes_first``,
@@ -331,6 +333,23 @@ so the test holds for any scheduler that keeps the rule.
        the second cell. Five are rewritten well ahead, so the first cell is
        dropped, and again one cycle before to three cycles after the drop, so
        one write meets the forming of the replacement and one its choice.
+   * - ``DrainMeetsNewDues``
+     - Five flows of one channel fall due while it has no credit, out of flow
+       order and with a tie, and wait in its wheel queue. The testbench then
+       returns six credits at once, and the channel sends a cell in every
+       choice of its port. A sixth flow of the channel falls due one cycle
+       later in each period, from four cycles before to nine cycles after the
+       first choice after the return. Port 0 sends 64-byte cells on channel 2
+       and port 1 96-byte cells on channel 7, so the choices come two or three
+       cycles apart. The fabric withholds every credit.
+   * - ``StopsAroundADrop``
+     - A flow whose first cell is queued is rewritten early in the run and
+       stays enabled, with a new channel, length and initial sequence, so the
+       cell is dropped at its choice and a replacement is due at once. Seven
+       runs stop from three cycles before to three cycles after the drop, each
+       followed by a run with the same entries. The block is otherwise idle,
+       and in a second set of seven runs a gap 3.0 flow of the same port is due
+       with the victim, so the drop takes its choice.
 
 The test counts the choices of the model's log that meet each hazard, and
 requires a least number of each: a choice from a wheel queue that offers three
@@ -339,6 +358,14 @@ of the port taken from the same queue (20), a choice of the only offered wheel
 cell while the next wheel cell of the channel is due two cycles after it (20),
 and a choice from a late queue of one cell in the cycle another cell of the
 channel moves into it (10).
+
+``DrainMeetsNewDues`` requires every flow to send one cell in every period, and
+the sixth flow's cell to fall due in each cycle from three before to three after
+each of the first three choices after a return, by the model's choices.
+``StopsAroundADrop`` requires the stop to fall in each cycle from three before to
+three after the model's drop in both sets. In the run after a stop, the rewritten
+flow must send exactly one first cell, whose sequence is the new initial sequence,
+or the next one when its replacement was sent before the stop.
 
 Every flow write is given to the model by the cycle in which its ``TBL_CMD``
 write is accepted, and the model finds the cycle ``w`` in which it is performed
