@@ -42,7 +42,7 @@ SIM ?=
 TESTS ?=
 PYTEST_ARGS ?=
 MUTANT_UNITS ?=
-# JUnit file of a Verilator run of the mutants' tests, taken as their baseline
+# JUnit file of a run of the mutants' tests on MUTANT_SIM, taken as their baseline
 MUTANT_BASELINE ?=
 # The parameter sets that a module lists in LONG_SETS run only in make
 # test-long; LONG= runs them in make test as well
@@ -292,9 +292,11 @@ formal:
 	@rm -rf $(BUILD)/formal
 	@$(PYTHON) $(ROOT)/formal/run.py $(BUILD)/formal
 
+# the mutants' test runs: how many at once, and on which simulator
 MUTANT_JOBS ?= $(NPROC)
+MUTANT_SIM ?= verilator
 mutants:
-	$(PYTHON) $(ROOT)/scripts/run_mutants.py --jobs $(MUTANT_JOBS) \
+	$(PYTHON) $(ROOT)/scripts/run_mutants.py --jobs $(MUTANT_JOBS) --sim $(MUTANT_SIM) \
 	  $(if $(MUTANT_BASELINE),--baseline $(MUTANT_BASELINE)) $(MUTANT_UNITS)
 
 tools:

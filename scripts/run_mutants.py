@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
 """Runs the mutants of dv/mutants.tsv for the units named.
 
-    scripts/run_mutants.py [--jobs N] [--baseline JUNIT] UNIT ..
+    scripts/run_mutants.py [--jobs N] [--sim NAME] [--baseline JUNIT] UNIT ..
 
 Each mutant is applied to a copy of rtl/ in build/mutants/<id>/rtl (never in
 place) and its test module (column "test", several parted by commas) runs on
-Verilator, on the module's first parameter set, through dv/runner.py with
+one simulator (Verilator unless --sim names another), on the module's first
+parameter set, through dv/runner.py with
 RTL_DIR pointing at the copy. Before the mutants, each test runs once on the
 unchanged RTL and must pass, unless the JUnit file of a run that had the
 same cases (the coverage run) is given and shows them passed.
@@ -48,6 +49,7 @@ COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 KILLS = ("failed", "sim_error")
 # only tests listed in dv/known_failing.txt failed, as they do without a mutant
 PASSES = ("passed", "known_failing")
+SIM = "verilator"
 RUN_LIMIT_S = 3600  # a whole pytest call: builds and all runs of one mutant
 PROOF_LIMIT_S = 1800
 
@@ -86,12 +88,12 @@ def tests_of(row):
 
 
 def run_tests(tests, rtl, folder):
-    """Runs the test modules on Verilator; returns the outcomes of the cases."""
+    """Runs the test modules on the simulator; returns the outcomes of the cases."""
     sim_dir = folder / "sim"
     if sim_dir.exists():
         shutil.rmtree(sim_dir)
     # one compiler cache for every copy, since most of each model is unchanged
-    env = dict(os.environ, RTL_DIR=str(rtl), JTG_SIMS="verilator", JTG_TESTS=" ".join(tests),
+    env = dict(os.environ, RTL_DIR=str(rtl), JTG_SIMS=SIM, JTG_TESTS=" ".join(tests),
                JTG_BUILD_DIR=str(sim_dir), JTG_FIRST_SET="1",
                CCACHE_DIR=os.environ.get("CCACHE_DIR", str(WORK / "ccache")))
     env.pop("JTG_COVERAGE", None)
@@ -133,11 +135,11 @@ def apply(row, folder):
 
 
 def passed_cases(junit):
-    """Test modules whose Verilator cases in a JUnit file all passed."""
+    """Test modules whose cases on the simulator in a JUnit file all passed."""
     import xml.etree.ElementTree as ET
     outcomes = {}
     for case in ET.parse(junit).getroot().iter("testcase"):
-        found = re.search(r"\[(?:\w+/)*(test_\w+)-verilator-", case.get("name", ""))
+        found = re.search(rf"\[(?:\w+/)*(test_\w+)-{re.escape(SIM)}-", case.get("name", ""))
         if found:
             skipped = case.find("skipped")
             # an expected failure is a case whose only failures are listed ones
@@ -210,10 +212,13 @@ def main():
     # simulations run on one core each, so one mutant a core keeps them busy
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
                         help="mutants run at once (one a core)")
+    parser.add_argument("--sim", default="verilator", help="simulator of the test runs")
     parser.add_argument("--baseline", type=Path,
-                        help="JUnit file of a Verilator run of the same tests")
+                        help="JUnit file of a run of the same tests on that simulator")
     parser.add_argument("units", nargs="*")
     args = parser.parse_args()
+    global SIM
+    SIM = args.sim
     if not args.units:
         print("run_mutants: no unit named")
         print("0 killed, 0 survived, 0 waived, 0 proved")
