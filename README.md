@@ -163,7 +163,7 @@ violation and no setup or hold slack is negative at either corner.
 | `jtg_timebase` | 6,128 | 888 | 669.1 | 55.0 | 1,307.4 | 12.4 | 0 | 0 | proved | 09f3c36 |
 | `jtg_sched_form` | 23,841 | 4,930 | 44.6 | 33.8 | 551.8 | 21.0 | 0 | 0 | proved | 34c9e3b |
 | `jtg_sched_profile` | 10,702 | 2,889 | 403.6 | 44.8 | 727.8 | 39.1 | 0 | 0 | proved | 09f3c36 |
-| `jtg_sched_slip` | 1,572 | 648 | 501.2 | 73.4 | 1,429.5 | 16.8 | 0 | 0 | proved | 09f3c36 |
+| `jtg_sched_slip` | 1,534 | 645 | 516.3 | 42.0 | 1,433.4 | 16.2 | 0 | 0 | proved | f2cab9c |
 | `jtg_sched_queue` | 16,318 | 2,380 | 809.6 | 28.6 | 931.5 | 16.1 | 0 | 0 | proved | 09f3c36 |
 | `jtg_sched_links` | 10,230 | 1,169 | 588.3 | 128.2 | 819.9 | 49.0 | 0 | 0 | proved | 09f3c36 |
 | `jtg_sched_choice` | 61,159 | 6,735 | **-572.3** | 45.8 | 238.2 | 35.9 | 0 | 0 | proved | 09f3c36 |
@@ -175,8 +175,9 @@ PNR_UNIT=unit` and `make pnr-equiv PNR_UNIT=unit` on the RTL of the commit in
 its last column. From 09f3c36 to 34c9e3b only the formation (with its gap
 logic) and the checker changed, so the other rows hold for 34c9e3b as well.
 After 34c9e3b the formation's flow write, the slip table's zeroing and the
-scan start at the scheduler's top changed, and the formation and slip table
-were not laid out again.
+scan start at the scheduler's top changed. The slip table was laid out again
+on f2cab9c, which holds all three changes. The formation was not laid out
+again at this revision.
 The slow path and the statistics, laid out again at 34c9e3b, gave the same
 figures. The random gap logic (`jtg_sched_gap`) has no register of its own and
 is instantiated in the formation, so it is laid out as part of
