@@ -24,9 +24,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # floorplan and placement
 export CORE_UTILIZATION = 40
 # The control unit alone has over 8,000 pins (the table buses of every
-# unit), so its die is sized by its pins: every track takes a pin and the
-# core is filled to a quarter.
-ifeq ($(DESIGN_NAME),jtg_control)
+# unit), and the select stage 2,726 (every queue head and holding entry), so
+# their dies are sized by their pins: every track takes a pin and the core is
+# filled to a quarter.
+ifneq ($(filter $(DESIGN_NAME),jtg_control jtg_sched_select),)
 export CORE_UTILIZATION = 25
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
