@@ -64,25 +64,28 @@ Timing and area
        34c9e3b (``make netlist-test``), far past the 40,000 cells of one
        layout, so each unit is laid out alone with the top's port budget at
        its ports. A path through logic on both sides of a unit boundary is
-       timed in full only by synthesis of the top. In that synthesis the
-       worst slack at the slow corner is -2,048.9 ps by the timing report,
-       from the scheduler's run cycle register (``u_sched.run_cycle_q``)
-       through 21 levels of logic to the wheel's ``scan_live_q``, and
-       -233.8 ps by the estimate, from the same register to a partial product
-       of the random gap in the formation (``u_sched.u_form.f1_part_low_q``).
-   * - ``jtg_sched_choice`` misses 384 MHz in layout
-     - Best figure -572.3 ps of setup slack at the slow corner (``make pnr
-       PNR_UNIT=jtg_sched_choice`` on the RTL of 09f3c36, whose choice is that
-       of 34c9e3b, with the six-entry holding set). The worst path runs from
-       ``hold_word_i`` to ``choice_word_o`` through 45 cells: the due compares
-       of the cell placed into the holding set this cycle, the holding set's
-       movers and the choice among the channel offers, in one cycle. Synthesis
-       of the unit gives -821.5 ps, and layout timing repair takes it to -572.3
-       ps. The fast corner and hold are met, the router leaves no fault and the
-       routed netlist is proved equal to the RTL. On the earlier four-entry
-       holding set (80986f0) the figure was -380.6 ps, and a layout that let
-       timing repair use low-threshold cells met both corners there. That
-       setting is not the configuration of record and was not repeated.
+       timed in full only by synthesis of the top, and so are the commit
+       stage and the due and cell stores, which sit in the scheduler's own
+       module. In that synthesis the worst slack at the slow corner is
+       -2,048.9 ps by the timing report, from the scheduler's run cycle
+       register (``u_sched.run_cycle_q``) through 21 levels of logic to the
+       wheel's ``scan_live_q``, and -233.8 ps by the estimate, from the same
+       register to a partial product of the random gap in the formation
+       (``u_sched.u_form.f1_part_low_q``).
+   * - The queue and the holding set miss hold at the fast corner in layout
+     - On the RTL of 596ea36, ``make pnr PNR_UNIT=jtg_sched_queue`` leaves 13
+       endpoints with negative hold slack at the fast corner, worst -18.2 ps
+       from ``wheel_q`` to ``link_wheel_flow_o``, and ``make pnr
+       PNR_UNIT=jtg_sched_hold`` leaves 157, worst -29.0 ps from ``channel_q``
+       to ``channel_o``. Each worst path runs from a register through an
+       inverter and an output buffer to the port, against the port's minimum
+       output delay, and the ten worst endpoints of each unit are output
+       ports. In both units hold repair stops at its buffer limit, which
+       scales with the unit's cell count (946 and 1,154 cells after
+       synthesis), with such paths still failing. No other unit laid out on
+       f2cab9c or 596ea36 reaches that limit. Setup is met at both corners and hold at the slow corner, the
+       router leaves no fault and both routed netlists are proved equal to the
+       RTL (``make pnr-equiv``). The layouts use the common settings.
    * - The register files' pin access needs settings of the wheel's own
      - Each register file has its 210 signal pins in one M4 column, 24 nm from
        the macro's own M4 supply straps, so an M4-M5 via dropped onto a pin

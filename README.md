@@ -25,9 +25,10 @@ them with their best figures:
   in the current build (`make synth-unit UNIT=jtg_sched`). Every other unit meets the clock on its own by
   the synthesis estimate. The design manual describes the choice split over
   two cycles that the clock needs.
-* A clean layout of every unit. The scheduler's choice misses the slow corner
-  (`make pnr`). Every other unit, the wheel included, is laid out with no
-  fault and positive slack at both corners.
+* A clean layout of every unit. With the split choice, the scheduler's queue
+  and holding set miss hold at the fast corner by up to 29.0 ps (`make pnr`).
+  Every other unit, the wheel and the order and select stages included, is
+  laid out with no fault and positive slack at both corners.
 
 A release is stated here once `make pnr` passes for every unit and `make
 synth` meets the clock.
@@ -146,9 +147,10 @@ smallest configuration (`NUM_PORTS` 2, `FLOWS_PER_PORT` 64, `WINDOW` 32)
 synthesizes to 699,386 cells (`make netlist-test` on the RTL of 34c9e3b), so
 the block is laid out unit by unit at that configuration, from the same config
 and SDC. A unit's ports get the same budget as the top's ports. The scheduler
-(245,566 cells by `make pnr-synth PNR_UNIT=jtg_sched`) is laid out by its
-parts. `make pnr` fails unless every net is routed, the router leaves no DRC
-violation and no setup or hold slack is negative at either corner.
+(150,931 cells by `make pnr-synth PNR_UNIT=jtg_sched` on the RTL of 596ea36)
+is laid out by its parts. `make pnr` fails unless every net is routed, the
+router leaves no DRC violation and no setup or hold slack is negative at
+either corner.
 `scripts/pnr_report.py` reads the figures from the flow's reports.
 
 | Unit | Cells | Area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted | Routed netlist equal to RTL | RTL revision |
@@ -161,12 +163,15 @@ violation and no setup or hold slack is negative at either corner.
 | `jtg_control` | 22,605 | 2,886 | 1,393.7 | 44.7 | 1,594.7 | 31.8 | 0 | 0 | proved | 09f3c36 |
 | `jtg_credit` | 7,398 | 886 | 975.6 | 49.1 | 1,014.4 | 10.8 | 0 | 0 | proved | 09f3c36 |
 | `jtg_timebase` | 6,128 | 888 | 669.1 | 55.0 | 1,307.4 | 12.4 | 0 | 0 | proved | 09f3c36 |
-| `jtg_sched_form` | 23,841 | 4,930 | 44.6 | 33.8 | 551.8 | 21.0 | 0 | 0 | proved | 34c9e3b |
+| `jtg_sched_form` | 23,356 | 4,865 | 142.7 | 29.4 | 596.4 | 21.6 | 0 | 0 | proved | 596ea36 |
 | `jtg_sched_profile` | 10,702 | 2,889 | 403.6 | 44.8 | 727.8 | 39.1 | 0 | 0 | proved | 09f3c36 |
 | `jtg_sched_slip` | 1,534 | 645 | 516.3 | 42.0 | 1,433.4 | 16.2 | 0 | 0 | proved | f2cab9c |
-| `jtg_sched_queue` | 16,318 | 2,380 | 809.6 | 28.6 | 931.5 | 16.1 | 0 | 0 | proved | 09f3c36 |
+| `jtg_sched_queue` | 2,119 | 265 | 809.6 | 69.5 | 929.8 | **-18.2** | 0 | 0 | proved | 596ea36 |
 | `jtg_sched_links` | 10,230 | 1,169 | 588.3 | 128.2 | 819.9 | 49.0 | 0 | 0 | proved | 09f3c36 |
-| `jtg_sched_choice` | 61,159 | 6,735 | **-572.3** | 45.8 | 238.2 | 35.9 | 0 | 0 | proved | 09f3c36 |
+| `jtg_sched_order` | 63,658 | 6,963 | 241.0 | 50.2 | 1,074.5 | 36.1 | 0 | 0 | proved | 596ea36 |
+| `jtg_sched_select` | 8,889 | 995 | 219.5 | 71.8 | 649.3 | 16.1 | 0 | 0 | proved | 596ea36 |
+| `jtg_sched_hold` | 2,440 | 282 | 1,467.1 | 69.1 | 1,652.2 | **-29.0** | 0 | 0 | proved | 596ea36 |
+| `jtg_sched_fields` | 14,374 | 2,046 | 60.0 | 41.2 | 554.1 | 40.6 | 0 | 0 | proved | 596ea36 |
 | `jtg_sched_wheel` | 32,464 | 19,924 | 228.4 | 54.6 | 680.7 | 25.8 | 0 | 0 | proved | c681627 |
 
 Cells exclude fill and tap cells. The cell counts are those after layout,
@@ -174,16 +179,37 @@ with the clock tree and the repair buffers. Each row is measured by `make pnr
 PNR_UNIT=unit` and `make pnr-equiv PNR_UNIT=unit` on the RTL of the commit in
 its last column. From 09f3c36 to 34c9e3b only the formation (with its gap
 logic) and the checker changed, so the other rows hold for 34c9e3b as well.
-After 34c9e3b the formation's flow write, the slip table's zeroing and the
-scan start at the scheduler's top changed. The slip table was laid out again
-on f2cab9c, which holds all three changes. The formation was not laid out
-again at this revision.
 The slow path and the statistics, laid out again at 34c9e3b, gave the same
-figures. The random gap logic (`jtg_sched_gap`) has no register of its own and
-is instantiated in the formation, so it is laid out as part of
-`jtg_sched_form`, between the formation's registers, and has no row. A path
-that runs through logic on both sides of a unit boundary is timed in full only
-by synthesis of the top (see the known issues).
+figures. After 34c9e3b the formation's flow write, the slip table's zeroing
+and the scan start at the scheduler's top changed, and the slip table was laid
+out again on f2cab9c, which holds all three changes.
+
+The one-cycle choice (`jtg_sched_choice`) has since been replaced by the
+order, select and commit stages of the design manual, and its row has left the
+table with its RTL. The units of the new stages (`jtg_sched_order`,
+`jtg_sched_select`, `jtg_sched_hold`, `jtg_sched_fields`) and the formation
+and queue, which changed with them, are laid out on 596ea36, which holds the
+split choice. From 34c9e3b to 596ea36 the only other unit that changed is the
+slip table, whose RTL is the same on f2cab9c and 596ea36, and an unused
+descriptor type was taken out of the common package, so every other row holds
+for 596ea36 as well. The order stage (50,519 cells by `make pnr-synth
+PNR_UNIT=jtg_sched_order`) is past the 40,000 cells of one layout and still
+routes clean. The queue and the holding set miss hold at the fast corner on
+paths from a register to an output port, and are recorded as the common
+settings leave them (see the known issues).
+
+The random gap logic (`jtg_sched_gap`) has no register of its own and is
+instantiated in the formation, so it is laid out as part of `jtg_sched_form`,
+between the formation's registers, and has no row. The formation arrays
+(`jtg_sched_fields`) are instantiated in the formation as well, so the
+formation's row includes them, beside a row of their own. The commit stage,
+the due store and the cell store sit in the scheduler's own module and are in
+no row. A path that runs through logic on both sides of a unit boundary is
+timed in full only by synthesis of the top (see the known issues).
+
+The select stage has 2,726 ports, more than the pin slots of its die at the
+common settings, so `syn/config.mk` gives it the floorplan of the control
+unit, on which every track takes a pin and the core is filled to a quarter.
 
 The wheel is laid out with two settings of its own, which the Makefile gives
 to it alone (`unit_flow_jtg_sched_wheel`). Its 56 register files (128 by 64)
@@ -196,7 +222,8 @@ and 0.1 um over it, clear of the supply stripes, so that the router leaves
 every pin on M4 and climbs to M5 beyond the band. With the common settings
 alone the router dropped its M4-M5 vias onto the pins, and their pads and
 minimum-area patches came too close to the straps (see the known issues).
-The wheel's row was measured with `PNR_CORES=3 SYNTH_THREADS=3`.
+The wheel's row and the rows of f2cab9c and 596ea36 were measured with
+`PNR_CORES=3 SYNTH_THREADS=3`.
 
 The synthesis netlist of the whole top at the smallest configuration is run
 by `make netlist-test` in the simulator, in four states from X, with the PDK's
