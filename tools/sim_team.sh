@@ -49,8 +49,10 @@ case $cmd in
     export JTG_TWO_STATE=${JTG_TWO_STATE:-1}
     [[ $JTG_TWO_STATE == 0 ]] && start=()
     mkdir -p "$dir/cache"
+    # the first failed assertion ends the run, as it does on Verilator, so a
+    # test that waits on a broken design fails there and does not time out
     exec "$sim" sim -f "$flist" --top "$top" --timescale 1ns/1ps --seed "$seed" \
-      "${start[@]}" "${gate[@]}" --cache "$dir/cache" -vpi "$vpi" "$@"
+      "${start[@]}" "${gate[@]}" --stop-after-errors 1 --cache "$dir/cache" -vpi "$vpi" "$@"
     ;;
   *)
     usage
