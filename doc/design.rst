@@ -28,14 +28,14 @@ paced flag and paced due as outputs for the order stage, and the cell-store
 write at the end of F1. The paced due is still formed from the builder's
 planned first-beat cycle, not from ``free_beats_o``. The credit manager's
 ``credit_next_ok`` and the builder's two-part descriptor and ``free_beats_o``
-are built as described below, and a register stage in the top delays today's
-tag, length and sequence by one cycle until the scheduler reads its cell store
-after the commit.
+are built as described below. The port's single cell store is built, and the
+queues carry dues only. The store is read for the committed cell in the commit
+cycle, and the builder takes tag, length and sequence from its read data in the
+next cycle.
 
-The split choice and the single cell store are not built. Each channel still
-keeps a store of tag, length and sequence, read when a cell becomes a queue
-head, and the choice among the heads is made in one cycle, which is the path
-that misses the clock (see the known issues).
+The split choice is not built. The choice among the heads is made in one
+cycle, from the queue heads and the holding set to the store read, which is
+the path that misses the clock (see the known issues).
 
 Every port has its own scheduler. It holds the port's wheel (coarse and fine
 slots), a wheel queue and a late queue for each of the eight channels, the

@@ -39,8 +39,9 @@ Timing and area
      - The scheduler's descriptor valid and consume outputs come from its
        one-cycle choice without a register, so the builder's staged slot and
        the credit counters miss with them (worst -1,530.0 ps and -1,706.8 ps,
-       ``make synth``), and so does the top's descriptor register
-       (``desc_store_q``, -976.9 ps). Alone, both units meet by the estimate. The split
+       ``make synth``). The top's descriptor register that missed with them
+       (-976.9 ps) is gone, and the scheduler's cell store is read from the
+       same one-cycle choice. Alone, both units meet by the estimate. The split
        choice registers these outputs and is not built.
    * - Builder stamp sum misses by the timing report at the unit's ports
      - ``make synth-unit UNIT=jtg_builder`` gives -93.3 ps from ``tx_corr_i``
@@ -52,13 +53,10 @@ Timing and area
        ``bank_full_q``) and -15.8 ps in the statistics (histogram bin to the
        live count), under the longer period that the scheduler's miss makes
        the synthesis tool aim at. Alone all three meet (``make synth-unit``).
-   * - Scheduler storage is large
-     - Each channel keeps its own store of tag, length and sequence (8 x
-       ``FLOWS_PER_PORT`` x 57 bits a port, beside one due store of
-       ``FLOWS_PER_PORT`` x 48 bits) because today's one-cycle choice hands the
-       builder the fields of any channel head at once. The next pointers are
-       flip-flops with 19 write ports. The single cell store per port of the
-       design manual needs the split choice and is not built.
+   * - Scheduler next pointers are flip-flops
+     - The next pointers of a port are flip-flops with 19 write ports
+       (``FLOWS_PER_PORT`` x 9 bits), because the wheel, the merges and the
+       late-queue moves all link cells in one cycle.
    * - The block is laid out unit by unit
      - The smallest configuration synthesizes to 699,386 cells on the RTL of
        34c9e3b (``make netlist-test``), far past the 40,000 cells of one

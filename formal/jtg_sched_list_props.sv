@@ -30,7 +30,7 @@ module jtg_sched_list_props
     input logic                                          place,
     input logic       [      FlowBits-1:0]               place_flow,
     input channel_t                                      place_channel,
-    input cell_word_t                                    place_word,
+    input cycle_t                                        place_due,
     input logic                                          place_hold,
     // wheel
     input logic                                          place_fine,
@@ -50,10 +50,10 @@ module jtg_sched_list_props
     // queues, holding set and choice
     input logic       [   NumChannels-1:0]               wheel_valid,
     input logic       [   NumChannels-1:0][FlowBits-1:0] wheel_flow,
-    input cell_word_t [   NumChannels-1:0]               wheel_word,
+    input cycle_t     [   NumChannels-1:0]               wheel_due,
     input logic       [   NumChannels-1:0]               late_valid,
     input logic       [   NumChannels-1:0][FlowBits-1:0] late_flow,
-    input cell_word_t [   NumChannels-1:0]               late_word,
+    input cycle_t     [   NumChannels-1:0]               late_due,
     input logic       [HoldingEntries-1:0]               entry_valid_q,
     input logic       [  HoldingEntries:0][FlowBits-1:0] item_flow,
     input logic       [   NumChannels-1:0]               move,
@@ -63,7 +63,7 @@ module jtg_sched_list_props
     input logic                                          chose_q,
     input logic                                          choose,
     input logic       [      FlowBits-1:0]               choice_flow,
-    input cell_word_t                                    choice_word
+    input cycle_t                                        choice_due
 );
 
   localparam int unsigned CountBits = FlowBits + 2;
@@ -261,7 +261,7 @@ module jtg_sched_list_props
     end else begin
       where_q <= where_d;
       if (placed) begin
-        due_q     <= place_word.due;
+        due_q     <= place_due;
         channel_q <= place_channel;
       end
     end
@@ -317,11 +317,11 @@ module jtg_sched_list_props
     `JTG_PROVE(ListWheelHead,
                !(wheel_valid[channel] && wheel_flow[channel] == tracked_q) ||
                (where_q == AtWheel && channel_q == channel_t'(channel) &&
-                wheel_word[channel].due == due_q))
+                wheel_due[channel] == due_q))
     `JTG_PROVE(ListLateHead,
                !(late_valid[channel] && late_flow[channel] == tracked_q) ||
                (where_q == AtLate && channel_q == channel_t'(channel) &&
-                late_word[channel].due == due_q))
+                late_due[channel] == due_q))
   end
 
   // A linked flow has its cell in one place or in formation, and a run
@@ -371,7 +371,7 @@ module jtg_sched_list_props
 
   always_comb begin
     for (int channel = 0; channel < NumChannels; channel++) begin
-      offered[channel] = (wheel_valid[channel] && cycle_le(wheel_word[channel].due, horizon)) ||
+      offered[channel] = (wheel_valid[channel] && cycle_le(wheel_due[channel], horizon)) ||
           late_valid[channel] || move[channel];
     end
   end
@@ -380,7 +380,7 @@ module jtg_sched_list_props
   assign tracked_head = credit_ok_i[channel_q] &&
       ((where_q == AtWheel && wheel_flow[channel_q] == tracked_q && tracked_due) ||
        (where_q == AtLate && late_flow[channel_q] == tracked_q));
-  assign not_later = choose && cycle_le(choice_word.due, due_q);
+  assign not_later = choose && cycle_le(choice_due, due_q);
 
   `JTG_PROVE(ListChoiceNotIdle, !(may_choose && |(offered & credit_ok_i)) || choose)
   `JTG_PROVE(ListHeadNotPassed, !(may_choose && tracked_head) || not_later)
@@ -412,7 +412,7 @@ bind jtg_sched jtg_sched_list_props #(
     .place              (place),
     .place_flow         (place_flow),
     .place_channel      (place_channel),
-    .place_word         (place_word),
+    .place_due          (place_due),
     .place_hold         (place_hold),
     .place_fine         (u_wheel.place_fine),
     .place_coarse       (u_wheel.place_coarse),
@@ -430,10 +430,10 @@ bind jtg_sched jtg_sched_list_props #(
     .merge_due          (merge_due),
     .wheel_valid        (wheel_valid),
     .wheel_flow         (wheel_flow),
-    .wheel_word         (wheel_word),
+    .wheel_due          (wheel_due),
     .late_valid         (late_valid),
     .late_flow          (late_flow),
-    .late_word          (late_word),
+    .late_due           (late_due),
     .entry_valid_q      (u_choice.entry_valid_q),
     .item_flow          (item_flow),
     .move               (move),
@@ -443,5 +443,5 @@ bind jtg_sched jtg_sched_list_props #(
     .chose_q            (chose_q),
     .choose             (choose),
     .choice_flow        (choice_flow),
-    .choice_word        (choice_word)
+    .choice_due         (choice_due)
 );

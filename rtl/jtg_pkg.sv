@@ -145,16 +145,6 @@ package jtg_pkg;
     logic snapshot;
   } time_events_t;
 
-  // scheduler to builder
-  typedef struct packed {
-    logic [15:0] flow;
-    tag_t        tag;
-    channel_t    channel;
-    cell_len_t   length;
-    seq_t        seq;
-    cycle_t      due;
-  } cell_desc_t;
-
   // builder descriptor, in the commit cycle
   typedef struct packed {
     logic [15:0] flow;

@@ -254,9 +254,8 @@ module jtg_top
 
   // transmit and receive ports
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    cell_desc_t desc;
-    desc_commit_t desc_commit;
-    desc_store_t desc_store_q;
+    desc_commit_t desc;
+    desc_store_t desc_store;
     logic desc_valid;
     logic desc_ready;
     logic accept_valid;
@@ -283,6 +282,7 @@ module jtg_top
         .events_i         (events),
         .init_done_i      (init_done_q),
         .desc_o           (desc),
+        .desc_store_o     (desc_store),
         .desc_valid_o     (desc_valid),
         .desc_ready_i     (desc_ready),
         .accept_valid_i   (accept_valid),
@@ -302,21 +302,6 @@ module jtg_top
         .table_rsp_o      (sched_table_rsp[p])
     );
 
-    // Adapter that goes when the scheduler reads its cell store after the
-    // commit: tag, length and sequence reach the builder one cycle late, as
-    // the store will give them.
-    always_comb begin
-      desc_commit.flow    = desc.flow;
-      desc_commit.channel = desc.channel;
-      desc_commit.due     = desc.due;
-    end
-
-    always_ff @(posedge clk_i) begin
-      desc_store_q.tag    <= desc.tag;
-      desc_store_q.length <= desc.length;
-      desc_store_q.seq    <= desc.seq;
-    end
-
     jtg_builder #(
         .PORT(p)
     ) u_builder (
@@ -328,8 +313,8 @@ module jtg_top
         .run_cycle_i   (run_cycle[p]),
         .running_i     (running[p]),
         .desc_valid_i  (desc_valid),
-        .desc_i        (desc_commit),
-        .desc_store_i  (desc_store_q),
+        .desc_i        (desc),
+        .desc_store_i  (desc_store),
         .desc_ready_o  (desc_ready),
         .tx_tdata_o    (tx_tdata_o[p]),
         .tx_tkeep_o    (tx_tkeep_o[p]),

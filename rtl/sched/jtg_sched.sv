@@ -22,7 +22,8 @@ module jtg_sched
     output logic         [NumChannels-1:0] offer_o,
     // builder
     output logic                           desc_valid_o,
-    output cell_desc_t                     desc_o,
+    output desc_commit_t                   desc_o,
+    output desc_store_t                    desc_store_o,
     input  logic                           desc_ready_i,
     input  logic                           accept_valid_i,
     input  accept_info_t                   accept_i,
@@ -198,7 +199,7 @@ module jtg_sched
   logic stale;
   logic [FlowBits-1:0] choice_flow;
   channel_t choice_channel;
-  cell_word_t choice_word;
+  cycle_t choice_due;
   logic enabled;
   delta_t successor_delta;
   logic successor_paced;
@@ -214,7 +215,7 @@ module jtg_sched
   logic place_start;
   logic [FlowBits-1:0] place_flow;
   channel_t place_channel;
-  cell_word_t place_word;
+  cycle_t place_due;
   logic zero_slip;
   logic [FlowBits-1:0] zero_slip_flow;
 
@@ -230,7 +231,7 @@ module jtg_sched
       .flush_i          (clear),
       .choose_i         (choose),
       .choose_flow_i    (choice_flow),
-      .choose_due_i     (choice_word.due),
+      .choose_due_i     (choice_due),
       .planned_free_i   (planned_free_i),
       .stale_o          (stale),
       .enabled_o        (enabled),
@@ -250,7 +251,7 @@ module jtg_sched
       .place_start_o    (place_start),
       .place_flow_o     (place_flow),
       .place_channel_o  (place_channel),
-      .place_word_o     (place_word),
+      .place_due_o      (place_due),
       .table_i          (table_flow),
       .table_write_i    (table_req_i.write),
       .table_flow_i     (table_req_i.index[FlowBits-1:0]),
@@ -303,7 +304,7 @@ module jtg_sched
   logic place_hold;
 
   assign place_wheel = place && (place_start || !cycle_lt(
-      place_word.due, run_cycle_q + cycle_t'(PlacementThreshold)
+      place_due, run_cycle_q + cycle_t'(PlacementThreshold)
   ));
   assign place_hold = place && !place_wheel;
 
@@ -347,7 +348,7 @@ module jtg_sched
       .place_i        (place_wheel && !clear),
       .place_flow_i   (place_flow),
       .place_channel_i(place_channel),
-      .place_due_i    (place_word.due),
+      .place_due_i    (place_due),
       .merge_valid_o  (merge_valid),
       .merge_head_o   (merge_head),
       .merge_second_o (merge_second),
@@ -379,13 +380,13 @@ module jtg_sched
       .read_data_o (refill_due),
       .write_i     (place && !clear),
       .write_addr_i(place_flow),
-      .write_data_i(place_word.due)
+      .write_data_i(place_due)
   );
 
   // channel queues
   logic [NumChannels-1:0] move;
   logic [NumChannels-1:0][FlowBits-1:0] move_flow;
-  cell_word_t [NumChannels-1:0] move_word;
+  cycle_t [NumChannels-1:0] move_due;
   logic [MoveLinks-1:0] move_item;
   logic [MoveLinks-1:0][FlowBits-1:0] item_flow;
   channel_t [MoveLinks-1:0] item_channel;
@@ -395,10 +396,10 @@ module jtg_sched
   logic [NumChannels-1:0][FlowBits-1:0] refill_flow;
   logic [NumChannels-1:0] wheel_valid;
   logic [NumChannels-1:0][FlowBits-1:0] wheel_flow;
-  cell_word_t [NumChannels-1:0] wheel_word;
+  cycle_t [NumChannels-1:0] wheel_due;
   logic [NumChannels-1:0] late_valid;
   logic [NumChannels-1:0][FlowBits-1:0] late_flow;
-  cell_word_t [NumChannels-1:0] late_word;
+  cycle_t [NumChannels-1:0] late_due;
   logic [NumChannels-1:0] late_link;
   logic [NumChannels-1:0][FlowBits-1:0] late_tail;
 
@@ -418,22 +419,19 @@ module jtg_sched
         .merge_due_i      (merge_due),
         .move_i           (move[channel]),
         .move_flow_i      (move_flow[channel]),
-        .move_word_i      (move_word[channel]),
+        .move_due_i       (move_due[channel]),
         .pop_wheel_i      (pop_wheel[channel]),
         .pop_late_i       (pop_late[channel]),
-        .store_i          (place && place_channel == channel_t'(channel)),
-        .store_flow_i     (place_flow),
-        .store_info_i     (place_word.info),
         .refill_o         (refill[channel]),
         .refill_flow_o    (refill_flow[channel]),
         .refill_next_i    (refill_next),
         .refill_due_i     (refill_due),
         .wheel_valid_o    (wheel_valid[channel]),
         .wheel_flow_o     (wheel_flow[channel]),
-        .wheel_word_o     (wheel_word[channel]),
+        .wheel_due_o      (wheel_due[channel]),
         .late_valid_o     (late_valid[channel]),
         .late_flow_o      (late_flow[channel]),
-        .late_word_o      (late_word[channel]),
+        .late_due_o       (late_due[channel]),
         .link_wheel_o     (link_write[WheelLink]),
         .link_wheel_flow_o(link_flow[WheelLink]),
         .link_wheel_next_o(link_next[WheelLink]),
@@ -482,26 +480,26 @@ module jtg_sched
       .credit_ok_i     (credit_ok_i),
       .wheel_valid_i   (wheel_valid),
       .wheel_flow_i    (wheel_flow),
-      .wheel_word_i    (wheel_word),
+      .wheel_due_i     (wheel_due),
       .late_valid_i    (late_valid),
       .late_flow_i     (late_flow),
-      .late_word_i     (late_word),
+      .late_due_i      (late_due),
       .late_busy_i     (late_valid),
       .hold_i          (place_hold && !clear),
       .hold_flow_i     (place_flow),
       .hold_channel_i  (place_channel),
-      .hold_word_i     (place_word),
+      .hold_due_i      (place_due),
       .offer_valid_o   (offer_valid),
       .choose_o        (choose),
       .choice_channel_o(choice_channel),
       .choice_flow_o   (choice_flow),
-      .choice_word_o   (choice_word),
+      .choice_due_o    (choice_due),
       .offer_o         (offer_o),
       .pop_wheel_o     (pop_wheel),
       .pop_late_o      (pop_late),
       .move_o          (move),
       .move_flow_o     (move_flow),
-      .move_word_o     (move_word),
+      .move_due_o      (move_due),
       .move_item_o     (move_item),
       .item_flow_o     (item_flow),
       .item_channel_o  (item_channel)
@@ -522,15 +520,26 @@ module jtg_sched
   assign consume_valid_o   = choose && !stale;
   assign consume_channel_o = choice_channel;
 
-  always_comb begin
-    desc_o         = '0;
-    desc_o.flow    = FlowBase | 16'(choice_flow);
-    desc_o.tag     = choice_word.info.tag;
-    desc_o.channel = choice_channel;
-    desc_o.length  = choice_word.info.length;
-    desc_o.seq     = choice_word.info.seq;
-    desc_o.due     = choice_word.due;
-  end
+  assign desc_o = '{flow : FlowBase | 16'(choice_flow), channel: choice_channel, due: choice_due};
+
+  // cell store, written at the end of F1 and read for the committed cell
+  cell_info_t store_data;
+
+  jtg_ram_1r1w #(
+      .DEPTH(FLOWS_PER_PORT),
+      .WIDTH($bits(cell_info_t))
+  ) u_store (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .read_i      (consume_valid_o),
+      .read_addr_i (choice_flow),
+      .read_data_o (store_data),
+      .write_i     (store_write),
+      .write_addr_i(store_flow),
+      .write_data_i(store_info)
+  );
+
+  assign desc_store_o = '{tag: store_data.tag, length: store_data.length, seq: store_data.seq};
 
   // unused inputs of the shared interface
   logic unused;
@@ -540,7 +549,7 @@ module jtg_sched
                     request_data[5*AxilDataBits-1:4*AxilDataBits+8],
                     request_data[3*AxilDataBits-1:2*AxilDataBits+8], request_data[15:10], accept_i.flow[15:FlowBits], migrating,
                     table_req_i.index[TableIndexBits-1:FlowBits], enabled,
-                    successor_delta, successor_paced, paced_due, store_write, store_flow, store_info};
+                    successor_delta, successor_paced, paced_due};
 
   `JTG_ASSERT_STATIC(FlowsPowerOfTwo, FLOWS_PER_PORT == (1 << FlowBits))
   `JTG_ASSERT_STATIC(PortInRange, PORT < NUM_PORTS)

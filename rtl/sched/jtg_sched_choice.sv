@@ -18,29 +18,29 @@ module jtg_sched_choice
     // queue heads
     input  logic       [ NumChannels-1:0]               wheel_valid_i,
     input  logic       [ NumChannels-1:0][FlowBits-1:0] wheel_flow_i,
-    input  cell_word_t [ NumChannels-1:0]               wheel_word_i,
+    input  cycle_t     [ NumChannels-1:0]               wheel_due_i,
     input  logic       [ NumChannels-1:0]               late_valid_i,
     input  logic       [ NumChannels-1:0][FlowBits-1:0] late_flow_i,
-    input  cell_word_t [ NumChannels-1:0]               late_word_i,
+    input  cycle_t     [ NumChannels-1:0]               late_due_i,
     input  logic       [ NumChannels-1:0]               late_busy_i,
     // cell placed into the holding set this cycle
     input  logic                                        hold_i,
     input  logic       [    FlowBits-1:0]               hold_flow_i,
     input  channel_t                                    hold_channel_i,
-    input  cell_word_t                                  hold_word_i,
+    input  cycle_t                                      hold_due_i,
     // chosen cell, a transfer when ready
     output logic                                        offer_valid_o,
     output logic                                        choose_o,
     output channel_t                                    choice_channel_o,
     output logic       [    FlowBits-1:0]               choice_flow_o,
-    output cell_word_t                                  choice_word_o,
+    output cycle_t                                      choice_due_o,
     output logic       [ NumChannels-1:0]               offer_o,
     // queue updates
     output logic       [ NumChannels-1:0]               pop_wheel_o,
     output logic       [ NumChannels-1:0]               pop_late_o,
     output logic       [ NumChannels-1:0]               move_o,
     output logic       [ NumChannels-1:0][FlowBits-1:0] move_flow_o,
-    output cell_word_t [ NumChannels-1:0]               move_word_o,
+    output cycle_t     [ NumChannels-1:0]               move_due_o,
     // movers by item, for the late links
     output logic       [HoldingEntries:0]               move_item_o,
     output logic       [HoldingEntries:0][FlowBits-1:0] item_flow_o,
@@ -54,7 +54,7 @@ module jtg_sched_choice
     logic                      valid;
     logic [FlowBits-1:0] flow;
     channel_t                  channel;
-    cell_word_t                word;
+    cycle_t                    due;
   } hold_entry_t;
 
   hold_entry_t [HoldingEntries-1:0] entry_q;
@@ -74,7 +74,7 @@ module jtg_sched_choice
         valid: hold_i,
         flow : hold_flow_i,
         channel: hold_channel_i,
-        word: hold_word_i
+        due: hold_due_i
     };
   end
 
@@ -85,14 +85,14 @@ module jtg_sched_choice
 
   always_comb begin
     for (int index = 0; index < Items; index++) begin
-      eligible[index] = item[index].valid && cycle_le(item[index].word.due, horizon);
+      eligible[index] = item[index].valid && cycle_le(item[index].due, horizon);
     end
     for (int index = 0; index < Items; index++) begin
       for (int other = 0; other < Items; other++) begin
         if (index == other) begin
           precedes[index][other] = 1'b0;
-        end else if (item[index].word.due != item[other].word.due) begin
-          precedes[index][other] = cycle_lt(item[index].word.due, item[other].word.due);
+        end else if (item[index].due != item[other].due) begin
+          precedes[index][other] = cycle_lt(item[index].due, item[other].due);
         end else if (index == NewItem) begin
           precedes[index][other] = 1'b0;
         end else if (other == NewItem) begin
@@ -125,12 +125,12 @@ module jtg_sched_choice
   always_comb begin
     move_o      = '0;
     move_flow_o = '0;
-    move_word_o = '0;
+    move_due_o  = '0;
     for (int index = 0; index < Items; index++) begin
       if (mover[index]) begin
         move_o[item[index].channel]      = 1'b1;
         move_flow_o[item[index].channel] = item[index].flow;
-        move_word_o[item[index].channel] = item[index].word;
+        move_due_o[item[index].channel]  = item[index].due;
       end
     end
   end
@@ -148,11 +148,11 @@ module jtg_sched_choice
 
   always_comb begin
     for (int channel = 0; channel < NumChannels; channel++) begin
-      due_of[WheelItem+channel] = wheel_word_i[channel].due;
-      due_of[LateItem+channel]  = late_word_i[channel].due;
+      due_of[WheelItem+channel] = wheel_due_i[channel];
+      due_of[LateItem+channel]  = late_due_i[channel];
     end
     for (int index = 0; index < Items; index++) begin
-      due_of[HoldItem+index] = item[index].word.due;
+      due_of[HoldItem+index] = item[index].due;
     end
   end
 
@@ -174,22 +174,22 @@ module jtg_sched_choice
   logic [NumChannels-1:0][Items-1:0] mover_of;
   logic [NumChannels-1:0][AllItems-1:0] pick;
   logic [NumChannels-1:0][FlowBits-1:0] late_flow;
-  cell_word_t [NumChannels-1:0] late_word;
+  cycle_t [NumChannels-1:0] late_due;
   logic [NumChannels-1:0] offer_ok;
   logic [NumChannels-1:0][FlowBits-1:0] offer_flow;
-  cell_word_t [NumChannels-1:0] offer_word;
+  cycle_t [NumChannels-1:0] offer_due;
 
   always_comb begin
     for (int channel = 0; channel < NumChannels; channel++) begin
       for (int index = 0; index < Items; index++) begin
         mover_of[channel][index] = mover[index] && item[index].channel == channel_t'(channel);
       end
-      wheel_ok[channel] = wheel_valid_i[channel] && cycle_le(wheel_word_i[channel].due, horizon);
+      wheel_ok[channel] = wheel_valid_i[channel] && cycle_le(wheel_due_i[channel], horizon);
       if (late_busy_i[channel]) begin
         late_ok[channel]    = late_valid_i[channel];
         late_first[channel] = earlier[LateItem+channel][WheelItem+channel];
         late_flow[channel]  = late_flow_i[channel];
-        late_word[channel]  = late_word_i[channel];
+        late_due[channel]   = late_due_i[channel];
       end else begin
         late_ok[channel]    = move_o[channel];
         late_first[channel] = 1'b0;
@@ -199,12 +199,12 @@ module jtg_sched_choice
           end
         end
         late_flow[channel] = move_flow_o[channel];
-        late_word[channel] = move_word_o[channel];
+        late_due[channel]  = move_due_o[channel];
       end
       take_late[channel] = late_ok[channel] && (!wheel_ok[channel] || late_first[channel]);
       offer_ok[channel] = wheel_ok[channel] || late_ok[channel];
       offer_flow[channel] = take_late[channel] ? late_flow[channel] : wheel_flow_i[channel];
-      offer_word[channel] = take_late[channel] ? late_word[channel] : wheel_word_i[channel];
+      offer_due[channel] = take_late[channel] ? late_due[channel] : wheel_due_i[channel];
       offer_o[channel] = offer_ok[channel] || late_busy_i[channel];
 
       // the item behind the offer, one-hot
@@ -258,12 +258,12 @@ module jtg_sched_choice
   always_comb begin
     choice_channel_o = '0;
     choice_flow_o    = '0;
-    choice_word_o    = '0;
+    choice_due_o     = '0;
     for (int channel = 0; channel < NumChannels; channel++) begin
       if (winner[channel]) begin
         choice_channel_o = channel_t'(channel);
         choice_flow_o    = offer_flow[channel];
-        choice_word_o    = offer_word[channel];
+        choice_due_o     = offer_due[channel];
       end
     end
   end
@@ -321,6 +321,6 @@ module jtg_sched_choice
   `JTG_ASSERT(WinnerHasCredit, choose_o |-> |(winner & credit_ok_i))
 
   // no cell is chosen ahead of its due by more than the choice lead, at any lag
-  `JTG_ASSERT(ChosenDueReached, choose_o |-> !cycle_lt(horizon, choice_word_o.due))
+  `JTG_ASSERT(ChosenDueReached, choose_o |-> !cycle_lt(horizon, choice_due_o))
 
 endmodule

@@ -42,7 +42,7 @@ module jtg_sched_form
     output logic                            place_start_o,
     output logic        [     FlowBits-1:0] place_flow_o,
     output channel_t                        place_channel_o,
-    output cell_word_t                      place_word_o,
+    output cycle_t                          place_due_o,
     // transmit flow table
     input  logic                            table_i,
     input  logic                            table_write_i,
@@ -456,7 +456,7 @@ module jtg_sched_form
   logic f2_start_q;
   logic [FlowBits-1:0] f2_flow_q;
   channel_t f2_channel_q;
-  cell_word_t f2_word_q;
+  cycle_t f2_due_q;
   flow_word_t f2_flow_word_q;
   ideal_t f2_ideal_q;
   logic [IdealBits-GapBits-1:0] f2_ideal_upper_q;
@@ -478,8 +478,7 @@ module jtg_sched_form
     f2_start_q                          <= f1_mode_q == FormStart;
     f2_flow_q                           <= f1_flow_q;
     f2_channel_q                        <= f1_fields.channel;
-    f2_word_q.due                       <= f1_due;
-    f2_word_q.info                      <= f1_info;
+    f2_due_q                            <= f1_due;
     f2_flow_word_q.setup                <= f1_setup;
     f2_flow_word_q.state.ramp_restart   <= profile_i.kind != ProfileRamp;
     f2_flow_word_q.state.next_seq       <= f1_next_seq;
@@ -499,7 +498,7 @@ module jtg_sched_form
   assign place_start_o   = f2_start_q;
   assign place_flow_o    = f2_flow_q;
   assign place_channel_o = f2_channel_q;
-  assign place_word_o    = f2_word_q;
+  assign place_due_o     = f2_due_q;
 
   // the top bit of the sum is a carry for a rising ramp and a borrow for a falling one
   gap_t f2_ramp;

@@ -43,11 +43,6 @@ package jtg_sched_pkg;
     seq_t      seq;
   } cell_info_t;
 
-  typedef struct packed {
-    cycle_t     due;
-    cell_info_t info;
-  } cell_word_t;
-
   // cells in a queue, More also while the refill of the second is pending
   typedef enum logic [1:0] {
     QueueEmpty = 2'd0,

@@ -19,14 +19,10 @@ module jtg_sched_queue
     // holding set cell moving to the late queue
     input  logic                      move_i,
     input  logic       [FlowBits-1:0] move_flow_i,
-    input  cell_word_t                move_word_i,
+    input  cycle_t                    move_due_i,
     // heads taken by the choice
     input  logic                      pop_wheel_i,
     input  logic                      pop_late_i,
-    // cell fields of the flows of this channel
-    input  logic                      store_i,
-    input  logic       [FlowBits-1:0] store_flow_i,
-    input  cell_info_t                store_info_i,
     // refill of the second, next pointer in the pop cycle and due one cycle later
     output logic                      refill_o,
     output logic       [FlowBits-1:0] refill_flow_o,
@@ -35,10 +31,10 @@ module jtg_sched_queue
     // heads
     output logic                      wheel_valid_o,
     output logic       [FlowBits-1:0] wheel_flow_o,
-    output cell_word_t                wheel_word_o,
+    output cycle_t                    wheel_due_o,
     output logic                      late_valid_o,
     output logic       [FlowBits-1:0] late_flow_o,
-    output cell_word_t                late_word_o,
+    output cycle_t                    late_due_o,
     // next pointer writes, the late ones made by holding entry
     output logic                      link_wheel_o,
     output logic       [FlowBits-1:0] link_wheel_flow_o,
@@ -59,8 +55,6 @@ module jtg_sched_queue
     queue_size_e         size;
     logic [FlowBits-1:0] tail;
     logic                refill;
-    logic                known;
-    cell_info_t          info;
   } queue_t;
 
   queue_t wheel_q;
@@ -73,7 +67,6 @@ module jtg_sched_queue
   function automatic queue_t pop_head(queue_t queue);
     queue_t updated;
     updated = queue;
-    updated.known = 1'b0;
     updated.second.valid = 1'b0;
     unique case (queue.size)
       QueueOne: begin
@@ -104,50 +97,17 @@ module jtg_sched_queue
     return updated;
   endfunction
 
-  // cell fields of a head, one store read a cycle
-  cell_info_t info_read_data;
-  logic info_read;
-  logic [FlowBits-1:0] info_read_flow;
-  logic info_read_late;
-  logic info_arrive_q;
-  logic info_late_q;
-
-  jtg_ram_1r1w #(
-      .DEPTH(FLOWS_PER_PORT),
-      .WIDTH($bits(cell_info_t))
-  ) u_store (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .read_i      (info_read),
-      .read_addr_i (info_read_flow),
-      .read_data_o (info_read_data),
-      .write_i     (store_i),
-      .write_addr_i(store_flow_i),
-      .write_data_i(store_info_i)
-  );
-
   queue_t wheel_now;
   queue_t late_now;
 
-  always_comb begin
-    wheel_now = load_second(wheel_q, refill_next_q, refill_due_i);
-    late_now  = load_second(late_q, refill_next_q, refill_due_i);
-    if (info_arrive_q && !info_late_q) begin
-      wheel_now.info  = info_read_data;
-      wheel_now.known = 1'b1;
-    end
-    if (info_arrive_q && info_late_q) begin
-      late_now.info  = info_read_data;
-      late_now.known = 1'b1;
-    end
-  end
-
+  assign wheel_now     = load_second(wheel_q, refill_next_q, refill_due_i);
+  assign late_now      = load_second(late_q, refill_next_q, refill_due_i);
   assign wheel_valid_o = wheel_now.head.valid;
   assign wheel_flow_o  = wheel_now.head.flow;
-  assign wheel_word_o  = '{due: wheel_now.head.due, info: wheel_now.info};
+  assign wheel_due_o   = wheel_now.head.due;
   assign late_valid_o  = late_now.head.valid;
   assign late_flow_o   = late_now.head.flow;
-  assign late_word_o   = '{due: late_now.head.due, info: late_now.info};
+  assign late_due_o    = late_now.head.due;
 
   // wheel queue, pop then merge
   queue_t wheel_popped;
@@ -166,7 +126,6 @@ module jtg_sched_queue
         QueueEmpty: begin
           wheel_d.head   = '{valid: 1'b1, flow : merge_head_i, due: merge_due_i};
           wheel_d.second = '{valid: !merge_single, flow : merge_second_i, due: merge_due_i};
-          wheel_d.known  = 1'b0;
           wheel_d.size   = merge_single ? QueueOne : (merge_pair ? QueueTwo : QueueMore);
         end
         QueueOne: begin
@@ -200,13 +159,11 @@ module jtg_sched_queue
       late_d.tail = move_flow_i;
       unique case (late_popped.size)
         QueueEmpty: begin
-          late_d.head  = '{valid: 1'b1, flow : move_flow_i, due: move_word_i.due};
-          late_d.info  = move_word_i.info;
-          late_d.known = 1'b1;
-          late_d.size  = QueueOne;
+          late_d.head = '{valid: 1'b1, flow : move_flow_i, due: move_due_i};
+          late_d.size = QueueOne;
         end
         QueueOne: begin
-          late_d.second = '{valid: 1'b1, flow : move_flow_i, due: move_word_i.due};
+          late_d.second = '{valid: 1'b1, flow : move_flow_i, due: move_due_i};
           late_d.size   = QueueTwo;
         end
         default: begin
@@ -224,26 +181,10 @@ module jtg_sched_queue
                     (pop_late_i && !take_mover && late_now.size == QueueMore);
   assign refill_flow_o = pop_late_i ? late_now.second.flow : wheel_now.second.flow;
 
-  // field read for the head of the next cycle, the late head first
-  always_comb begin
-    info_read      = 1'b0;
-    info_read_late = 1'b1;
-    info_read_flow = late_d.head.flow;
-    if (late_d.head.valid && !late_d.known) begin
-      info_read = 1'b1;
-    end else if (wheel_d.head.valid && !wheel_d.known) begin
-      info_read      = 1'b1;
-      info_read_late = 1'b0;
-      info_read_flow = wheel_d.head.flow;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wheel_q       <= '0;
-      late_q        <= '0;
-      info_arrive_q <= 1'b0;
-      info_late_q   <= 1'b0;
+      wheel_q <= '0;
+      late_q  <= '0;
     end else if (clear_i) begin
       wheel_q.head.valid   <= 1'b0;
       wheel_q.second.valid <= 1'b0;
@@ -253,12 +194,9 @@ module jtg_sched_queue
       late_q.second.valid  <= 1'b0;
       late_q.size          <= QueueEmpty;
       late_q.refill        <= 1'b0;
-      info_arrive_q        <= 1'b0;
     end else begin
-      wheel_q       <= wheel_d;
-      late_q        <= late_d;
-      info_arrive_q <= info_read;
-      info_late_q   <= info_read_late;
+      wheel_q <= wheel_d;
+      late_q  <= late_d;
     end
   end
 
@@ -272,9 +210,9 @@ module jtg_sched_queue
     return size == QueueTwo || (size == QueueMore && !refill);
   endfunction
 
-  // a popped head has its fields, and a pop never meets a pending refill
-  `JTG_ASSERT(PopWheelKnown, pop_wheel_i |-> wheel_now.head.valid && wheel_now.known)
-  `JTG_ASSERT(PopLateKnown, pop_late_i |-> (late_now.head.valid && late_now.known) || move_i)
+  // a popped head is present, and a pop never meets a pending refill
+  `JTG_ASSERT(PopWheelHead, pop_wheel_i |-> wheel_now.head.valid)
+  `JTG_ASSERT(PopLateHead, pop_late_i |-> late_now.head.valid || move_i)
   `JTG_ASSERT(PopAfterRefill, (pop_wheel_i || pop_late_i) |-> !wheel_q.refill && !late_q.refill)
   `JTG_ASSERT(OneRefill, !(wheel_q.refill && late_q.refill))
   `JTG_ASSERT(WheelSecondBySize, wheel_now.second.valid == has_second(wheel_now.size,
@@ -282,6 +220,5 @@ module jtg_sched_queue
   `JTG_ASSERT(LateSecondBySize, late_now.second.valid == has_second(late_now.size, late_now.refill))
   `JTG_ASSERT(WheelHeadBySize, wheel_now.head.valid == (wheel_now.size != QueueEmpty))
   `JTG_ASSERT(LateHeadBySize, late_now.head.valid == (late_now.size != QueueEmpty))
-  `JTG_ASSERT(StoreNotOverwritten, !(store_i && info_read && store_flow_i == info_read_flow))
 
 endmodule

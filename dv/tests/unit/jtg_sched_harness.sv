@@ -58,7 +58,8 @@ module jtg_sched_harness
   assign reset_n = rst_ni && released;
 
   time_events_t events;
-  cell_desc_t desc;
+  desc_commit_t desc;
+  desc_store_t desc_store;
   accept_info_t accept;
   tx_event_t tx_event;
   table_req_t table_req;
@@ -91,6 +92,7 @@ module jtg_sched_harness
       .offer_o          (offer_o),
       .desc_valid_o     (desc_valid_o),
       .desc_o           (desc),
+      .desc_store_o     (desc_store),
       .desc_ready_i     (desc_ready_i),
       .accept_valid_i   (accept_valid_i),
       .accept_i         (accept),
@@ -105,10 +107,11 @@ module jtg_sched_harness
   );
 
   assign desc_flow_o    = desc.flow;
-  assign desc_tag_o     = desc.tag;
+  // tag, length and sequence follow the transfer by one cycle
+  assign desc_tag_o     = desc_store.tag;
   assign desc_channel_o = desc.channel;
-  assign desc_length_o  = desc.length;
-  assign desc_seq_o     = desc.seq;
+  assign desc_length_o  = desc_store.length;
+  assign desc_seq_o     = desc_store.seq;
   assign desc_due_o     = desc.due;
   assign dropped_o      = tx_event.dropped;
   assign table_done_o   = table_rsp.done;

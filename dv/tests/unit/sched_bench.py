@@ -385,6 +385,7 @@ class Bench:
         self.checked = 0
         self.drops_expected = []
         self.actions = collections.defaultdict(list)
+        self.store_expected = None
 
     async def reset(self):
         dut = self.dut
@@ -512,6 +513,7 @@ class Bench:
         self.drive(c)
         dut.quiesce_i.value = int(quiesced)
         await ReadOnly()
+        self.compare_store(c)
         model.perform(c)
         expected = model.choose(c, quiesced)
         model.end(c, expected)
@@ -551,15 +553,26 @@ class Bench:
                           f"channel {cell.channel}, none chosen")
         got = (dut.desc_flow_o.value.to_unsigned() - self.port * self.flows_per_port,
                signed48(dut.desc_due_o.value.to_unsigned()),
-               dut.desc_channel_o.value.to_unsigned(),
-               dut.desc_seq_o.value.to_unsigned(),
-               dut.desc_length_o.value.to_unsigned(),
-               dut.desc_tag_o.value.to_unsigned())
-        want = (cell.flow, cell.due, cell.channel, cell.seq, cell.length, cell.tag)
+               dut.desc_channel_o.value.to_unsigned())
+        want = (cell.flow, cell.due, cell.channel)
         assert got == want, f"cycle {c}: got {got}, expected {want}"
         assert dut.consume_valid_o.value == 1
         assert dut.consume_channel_o.value.to_unsigned() == cell.channel
+        self.store_expected = (c, cell.seq, cell.length, cell.tag)
         self.checked += 1
+
+    def compare_store(self, c):
+        """Tag, length and sequence of the cell transferred in the cycle before."""
+        if self.store_expected is None:
+            return
+        chosen, *want = self.store_expected
+        self.store_expected = None
+        if chosen != c - 1:
+            return
+        dut = self.dut
+        got = [dut.desc_seq_o.value.to_unsigned(), dut.desc_length_o.value.to_unsigned(),
+               dut.desc_tag_o.value.to_unsigned()]
+        assert got == want, f"cycle {chosen}: store fields {got}, expected {want}"
 
     def write_live(self, flow):
         """Flow write requested in this cycle, performed in the next free write cycle."""
