@@ -237,7 +237,8 @@ compressor on ``D_j``, ``delta_j`` and the negated other due followed by the car
 chain. Equality with a sum is found from the compressor outputs without a carry.
 A credit-paced successor is due ``c + m`` with ``m >= 4`` (see Formation). Only
 ``m = 4`` can make it eligible two cycles later, so its compares use the register
-``now + 4`` and its eligibility bit is ``m = 4``.
+``now + 4`` and its eligibility bit is ``m = 4``. The successor and the
+replacement never exist together, so that one pair is not compared.
 
 Eligibility is registered twice per item, ``due <= t + 3`` (eligible in ``t + 1``)
 and ``due <= t + 4`` (eligible in ``t + 2``), against the registers ``now + 3`` and
@@ -254,9 +255,11 @@ chooses in cycle ``c``, if a choice happens then. It uses only the order bits
 registered in ``s - 1``, the queue and holding registers of ``s`` and the
 predicted credit flags.
 
-1. Holding movers of ``s`` come from the holding unit, which computes them in
-   every cycle from the same registered bits (eligible entry of the channel with
-   no eligible earlier entry of that channel).
+1. Holding movers of ``s`` are computed in every cycle from the same registered
+   bits (eligible entry of the channel with no eligible earlier entry of that
+   channel). The select stage computes them and hands them to the holding unit,
+   which keeps the entries, their age bits and the flag of an entry placed in
+   ``s - 1``.
 2. The late head of cycle ``c`` for each channel is the late-queue head of ``s``
    if the queue is not empty, else the channel's mover of ``s`` if there is one,
    else the entry that moves in ``c``: the eligible-in-``c`` entry of that
