@@ -9,33 +9,26 @@ differ.
 Flow scheduler
 --------------
 
-This section is the reviewed pipeline that the scheduler is being rebuilt to.
-The RTL has its six-entry holding set, its due compares by the sign of the
-difference, its sequence give-back at run stop, the registered queue heads and
-the split formation. Every wheel queue and late queue keeps its head and second
-in flops with its size class, the second is refilled through one due store per
-port, the fine slot word carries each list's second, and the late-queue links
-are written by holding entry. The formation reads its flop arrays with the
-committed flow in the commit cycle, forms the successor's due ``D_{j+1}`` there
-and registers it, and makes the two partial products of the random gap. Stages
-F1 and F2 are as in the Formation table, except that ``I_{j+2} = I + G`` is
-added in F2 from the registered gap, ahead of the ideal RAM write, so that F1
-holds only the gap and delta adds, and an enabled flow's ``I_0`` is added in its
-formation slot rather than in ``w``. The enable bit sits beside the stale and
-linked bits, and both the stale and the enable bit of the commit are forwarded
-from a flow write in that cycle. The formation gives the successor's delta,
-paced flag and paced due as outputs for the order stage, and the cell-store
-write at the end of F1. The paced due is still formed from the builder's
-planned first-beat cycle, not from ``free_beats_o``. The credit manager's
-``credit_next_ok`` and the builder's two-part descriptor and ``free_beats_o``
-are built as described below. The port's single cell store is built, and the
-queues carry dues only. The store is read for the committed cell in the commit
-cycle, and the builder takes tag, length and sequence from its read data in the
-next cycle.
-
-The split choice is not built. The choice among the heads is made in one
-cycle, from the queue heads and the holding set to the store read, which is
-the path that misses the clock (see the known issues).
+The scheduler is built to the reviewed pipeline of this section. Every wheel
+queue and late queue keeps its head and second in flops with its size class,
+the second is refilled through one due store per port, the fine slot word
+carries each list's second, and the late-queue links are written by holding
+entry. The choice runs in the order stage (``jtg_sched_order``), the select
+stage (``jtg_sched_select``) and the commit stage in the scheduler's top, and
+the holding set keeps its entries in ``jtg_sched_hold``. The formation reads
+its flop arrays (``jtg_sched_fields``) with the registered selection in the
+commit cycle, forms the successor's due ``D_{j+1}`` there and registers it, and
+makes the two partial products of the random gap. Stages F1 and F2 are as in
+the Formation table,
+except that ``I_{j+2} = I + G`` is added in F2 from the registered gap, ahead of
+the ideal RAM write, so that F1 holds only the gap and delta adds, and an
+enabled flow's ``I_0`` is added in its formation slot rather than in ``w``. The
+enable bit sits beside the stale and linked bits, and both the stale and the
+enable bit of the commit are forwarded from a flow write in that cycle. The
+port's single cell store is written at the end of F1 and read for the
+committed cell, and the queues carry dues only. The paced due is formed from
+the builder's ``free_beats_o``, and the credit manager's ``credit_next_ok``
+feeds the select stage.
 
 Every port has its own scheduler. It holds the port's wheel (coarse and fine
 slots), a wheel queue and a late queue for each of the eight channels, the
@@ -329,8 +322,9 @@ in that cycle, and launches the cell if the due test (made in ``c`` on the
 registered due) and the port allow. Otherwise it keeps the fields in the staged
 slot. The first-payload trailer term is computed one cycle later from the seed
 register. The builder gives ``free_beats_o``, the registered number of beats the
-port still has to present from the present cycle on (0 to 8), which replaces
-``planned_free_o`` once the scheduler forms paced dues from it. A cell waiting in
+port still has to present from the present cycle on (0 to 8), from which the
+scheduler forms paced dues. ``planned_free_o`` is kept for the builder's unit
+test only. A cell waiting in
 the staged slot is not counted, because no commit takes place while the slot is
 full.
 

@@ -202,8 +202,9 @@ the same way, and the last column names the test that covers it.
      - The enable bit joins the stale, linked and profile flop array, read with
        the stale bit in the commit cycle and forwarded from a write in that cycle.
        The successor and replacement flags are registered at the end of ``c``.
-     - The enable bit in flops and its forwarding are built, the select stage
-       that uses them is not. Top level: ``test_top_sched_hazards``
+     - ``test_sched`` (unit, ``test_write_in_formation_cycle`` and
+       ``test_reenable_after_drop``, on the formation's F1 flags and the
+       selection record). Top level: ``test_top_sched_hazards``
        (``StaleCellsAndEnables``)
    * - P5
      - A cell due just above run cycle 2^47 is taken for one due at ``-2^47`` and
@@ -247,15 +248,17 @@ the same way, and the last column names the test that covers it.
      - low
      - Each queue keeps its size class (empty, one, two, three or more), and the
        merge and move rows use it.
-     - ``test_sched`` (unit, ``test_merge_while_refill``). Top level:
-       ``test_top_sched_hazards`` (``WheelQueueMerges``)
+     - ``test_sched`` (unit, ``test_merge_while_refill``, on the merge and the
+       selection record). Top level: ``test_top_sched_hazards``
+       (``WheelQueueMerges``)
    * - P10
      - A pop and a move on a late queue holding one cell had no stated order, so
        the moved cell could be lost.
      - low
      - Pop, then move, as for a wheel queue's pop and merge.
-     - ``test_sched`` (unit, ``test_late_pop_and_move``). Top level:
-       ``test_top_sched_hazards`` (``LateQueueHandover``)
+     - ``test_sched`` (unit, ``test_late_pop_and_move``, on the move and the
+       selection record). Top level: ``test_top_sched_hazards``
+       (``LateQueueHandover``)
    * - P11
      - A commit that pops the last cell of a wheel queue while a merge brings a
        list gives the order stage an empty item, so the list's head is chosen one
@@ -263,9 +266,9 @@ the same way, and the last column names the test that covers it.
      - low
      - The wheel item is ``pop ? (two or more ? second : merge head) : (head valid
        ? head : merge head)``.
-     - ``test_sched`` (unit, ``test_last_pop_meets_merge``, for the queue's pop
-       and merge. The order stage is not built yet). Top level:
-       ``test_top_sched_hazards`` (``WheelQueueMerges``)
+     - ``test_sched`` (unit, ``test_last_pop_meets_merge``, on the order
+       stage's eligibility bit of the merge head and the selection record).
+       Top level: ``test_top_sched_hazards`` (``WheelQueueMerges``)
 
 
 Statistics reserved slots

@@ -35,14 +35,14 @@ Timing and area
        units the fixes did not touch (the wheel from -519.9 ps to -1,568.6 ps),
        because with the clock out of reach synthesis aims at a relaxed period
        and its netlist shifts with small changes.
-   * - Builder and credit manager paths fail in the whole design
-     - The scheduler's descriptor valid and consume outputs come from its
-       one-cycle choice without a register, so the builder's staged slot and
-       the credit counters miss with them (worst -1,530.0 ps and -1,706.8 ps,
-       ``make synth``). The top's descriptor register that missed with them
-       (-976.9 ps) is gone, and the scheduler's cell store is read from the
-       same one-cycle choice. Alone, both units meet by the estimate. The split
-       choice registers these outputs and is not built.
+   * - Builder and credit manager paths failed in the whole design
+     - With the one-cycle choice the scheduler's descriptor valid and consume
+       outputs had no register in front of them, so the builder's staged slot
+       and the credit counters missed with them (worst -1,530.0 ps and
+       -1,706.8 ps, ``make synth``). The commit stage now drives them from the
+       registered selection through the stale bit's read, and the top's
+       descriptor register that missed with them is gone. The whole design
+       has not been synthesized again since.
    * - Builder stamp sum misses by the timing report at the unit's ports
      - ``make synth-unit UNIT=jtg_builder`` gives -93.3 ps from ``tx_corr_i``
        to ``stamp_time_q`` (+3.9 ps by the estimate) under the chip's 30 %
@@ -68,19 +68,14 @@ Timing and area
        through 21 levels of logic to the wheel's ``scan_live_q``, and
        -233.8 ps by the estimate, from the same register to a partial product
        of the random gap in the formation (``u_sched.u_form.f1_part_low_q``).
-   * - ``jtg_sched_choice`` misses 384 MHz in layout
-     - Best figure -572.3 ps of setup slack at the slow corner (``make pnr
-       PNR_UNIT=jtg_sched_choice`` on the RTL of 09f3c36, whose choice is that
-       of 34c9e3b, with the six-entry holding set). The worst path runs from
-       ``hold_word_i`` to ``choice_word_o`` through 45 cells: the due compares
-       of the cell placed into the holding set this cycle, the holding set's
-       movers and the choice among the channel offers, in one cycle. Synthesis
-       of the unit gives -821.5 ps, and layout timing repair takes it to -572.3
-       ps. The fast corner and hold are met, the router leaves no fault and the
-       routed netlist is proved equal to the RTL. On the earlier four-entry
-       holding set (80986f0) the figure was -380.6 ps, and a layout that let
-       timing repair use low-threshold cells met both corners there. That
-       setting is not the configuration of record and was not repeated.
+   * - The split choice is not laid out
+     - The units of the order, select and commit stages (``jtg_sched_order``,
+       ``jtg_sched_select``, ``jtg_sched_hold`` and the scheduler's top) and the
+       formation arrays split out of the formation (``jtg_sched_fields``) have
+       not been laid out. The one-cycle choice they replace missed by -572.3 ps
+       of setup slack at the slow corner in layout (``make pnr`` of that unit on
+       the RTL of 09f3c36), from the cell placed into the holding set through
+       the movers to the choice among the channel offers.
    * - ``jtg_sched_wheel`` does not route clean
      - The layout on the RTL of 09f3c36, whose wheel is that of 34c9e3b (``make
        pnr PNR_UNIT=jtg_sched_wheel``), left 5,443 router DRC violations after
@@ -141,13 +136,6 @@ Verification
        simulator runs every set, among them the eight-port sets of
        ``test_top_rx_misdelivery`` and ``test_top_rx_snapshot`` and the
        512-flow set of ``test_top_reset``.
-   * - Review rows P4, P9, P10 and P11 are tested at the ports only
-     - They concern the registered queue heads and the split choice, which are
-       not built yet. ``test_top_sched_hazards`` puts the emission rule into
-       each case and passes on today's scheduler. It counts the cases in the
-       terms of the specification (a later cell of the channel falling due
-       within two cycles of a wheel-queue pop), so it cannot show that a merge
-       of the new scheduler's wheel falls in the same cycle.
    * - The cycle of a transmit flow write is found from the cells
      - The specification gives no delay from the ``TBL_CMD`` write to the cycle
        in which a transmit flow write is performed. ``test_top_sched_hazards``

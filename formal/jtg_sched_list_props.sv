@@ -11,8 +11,9 @@ module jtg_sched_list_props
     input logic                                          rst_ni,
     input table_req_t                                    table_req_i,
     input table_rsp_t                                    table_rsp_o,
-    input cycle_t                                        planned_free_i,
+    input logic       [ BeatCountBits-1:0]               free_beats_i,
     input logic       [   NumChannels-1:0]               credit_ok_i,
+    input logic       [   NumChannels-1:0]               credit_next_ok_i,
     input logic                                          quiesce_i,
     input logic                                          desc_ready_i,
     input run_state_e                                    state_q,
@@ -132,7 +133,6 @@ module jtg_sched_list_props
                             table_req_i.table_id == TableTxFlow;
 
   logic gaps_within;
-  cycle_t planned_limit;
   logic [GapBits-1:0] gap_a;
   logic [GapBits-1:0] gap_b;
   logic [GapBits-1:0] step;
@@ -141,7 +141,6 @@ module jtg_sched_list_props
   assign gap_b = {data[4*AxilDataBits+:8], data[3*AxilDataBits+:32]};
   assign step = {data[6*AxilDataBits+:8], data[5*AxilDataBits+:32]};
   assign gaps_within = gap_within(gap_a) && gap_within(gap_b) && step_within(step);
-  assign planned_limit = run_cycle_q + cycle_t'(GapLimit);
 
   `JTG_REQUIRE(ListGapsInReach, !table_profile_write || gaps_within)
   `JTG_REQUIRE(ListOffsetInReach, !table_flow_write || (32'(data[2*AxilDataBits+:18]) < Reach))
@@ -149,7 +148,24 @@ module jtg_sched_list_props
   // Flow writes wait for the scan, to keep the tasks within their time limit.
   // With writes in every cycle they had reached only 23 cycles after 25 minutes.
   `JTG_NARROW(ListNoWriteBeforeScan, !(table_flow_write && (start || (live && !scan))))
-  `JTG_REQUIRE(ListPlannedInReach, !choose || cycle_le(planned_free_i, planned_limit))
+  `JTG_REQUIRE(ListFreeBeatsInRange, free_beats_i <= BeatCountBits'(MaxBeats))
+
+  // the early credit flag predicts the next cycle's flag when no cell is committed
+  logic [NumChannels-1:0] credit_next_q;
+  logic running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_next_q <= '0;
+      running_q     <= 1'b0;
+    end else begin
+      credit_next_q <= credit_next_ok_i;
+      running_q     <= state_q == RunLive;
+    end
+  end
+
+  `JTG_REQUIRE(ListCreditPredicted, !(state_q == RunLive && running_q) || chose_q ||
+                                    credit_ok_i == credit_next_q)
 
   // the tracked flow changes only while no run holds a cell
   logic [FlowBits-1:0] tracked_q;
@@ -394,8 +410,9 @@ bind jtg_sched jtg_sched_list_props #(
     .rst_ni             (rst_ni),
     .table_req_i        (table_req_i),
     .table_rsp_o        (table_rsp_o),
-    .planned_free_i     (planned_free_i),
+    .free_beats_i       (free_beats_i),
     .credit_ok_i        (credit_ok_i),
+    .credit_next_ok_i   (credit_next_ok_i),
     .quiesce_i          (quiesce_i),
     .desc_ready_i       (desc_ready_i),
     .state_q            (state_q),
@@ -434,14 +451,14 @@ bind jtg_sched jtg_sched_list_props #(
     .late_valid         (late_valid),
     .late_flow          (late_flow),
     .late_due           (late_due),
-    .entry_valid_q      (u_choice.entry_valid_q),
+    .entry_valid_q      (hold_valid),
     .item_flow          (item_flow),
     .move               (move),
     .move_flow          (move_flow),
     .pop_wheel          (pop_wheel),
     .pop_late           (pop_late),
     .chose_q            (chose_q),
-    .choose             (choose),
-    .choice_flow        (choice_flow),
-    .choice_due         (choice_due)
+    .choose             (commit),
+    .choice_flow        (sel_flow),
+    .choice_due         (sel_due)
 );

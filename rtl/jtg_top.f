@@ -16,8 +16,11 @@ rtl/jtg_credit.sv
 rtl/sched/jtg_sched_wheel.sv
 rtl/sched/jtg_sched_queue.sv
 rtl/sched/jtg_sched_links.sv
-rtl/sched/jtg_sched_choice.sv
+rtl/sched/jtg_sched_hold.sv
+rtl/sched/jtg_sched_order.sv
+rtl/sched/jtg_sched_select.sv
 rtl/sched/jtg_sched_gap.sv
+rtl/sched/jtg_sched_fields.sv
 rtl/sched/jtg_sched_form.sv
 rtl/sched/jtg_sched_profile.sv
 rtl/sched/jtg_sched_slip.sv

@@ -287,12 +287,13 @@ module jtg_top
         .desc_ready_i     (desc_ready),
         .accept_valid_i   (accept_valid),
         .accept_i         (accept),
-        .planned_free_i   (planned_free),
+        .free_beats_i     (free_beats),
         .run_cycle_o      (run_cycle[p]),
         .running_o        (running[p]),
         .flushing_o       (flushing[p]),
         .apply_busy_o     (apply_busy[p]),
         .credit_ok_i      (credit_ok[p]),
+        .credit_next_ok_i (credit_next_ok[p]),
         .quiesce_i        (quiesce[p]),
         .consume_valid_o  (consume_valid[p]),
         .consume_channel_o(consume_channel[p]),
@@ -336,6 +337,11 @@ module jtg_top
     logic unused_sched_event;
 
     assign unused_sched_event = ^{sched_tx_event.cell_valid, sched_tx_event.length, sched_tx_event.credit_overflow};
+
+    // paced dues come from the free beats, and the planned cycle is left to the builder's test
+    logic unused_planned_free;
+
+    assign unused_planned_free = ^planned_free;
 
     always_comb begin
       tx_event = builder_tx_event;

@@ -14,9 +14,4 @@ lint_off -rule UNUSEDPARAM -file "*/jtg_*pkg.sv"
 // The same for the synchronized reset, which the blocks take as an
 // asynchronous clear and the assertions read in "disable iff".
 lint_off -rule SYNCASYNCNET -file "*" -match "*u_reset_sync.second_q'"
-
-// The early credit flag and the builder's free beats are wired to nets of
-// the top, where the pipelined scheduler will take them. Until then nothing
-// reads them.
-lint_off -rule UNUSEDSIGNAL -file "*/jtg_top.sv" -match "*'credit_next_ok'"
 lint_off -rule UNUSEDSIGNAL -file "*/jtg_top.sv" -match "*'free_beats'"

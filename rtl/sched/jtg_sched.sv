@@ -16,6 +16,7 @@ module jtg_sched
     input  logic                           init_done_i,
     // credit manager
     input  logic         [NumChannels-1:0] credit_ok_i,
+    input  logic         [NumChannels-1:0] credit_next_ok_i,
     input  logic                           quiesce_i,
     output logic                           consume_valid_o,
     output channel_t                       consume_channel_o,
@@ -27,7 +28,7 @@ module jtg_sched
     input  logic                           desc_ready_i,
     input  logic                           accept_valid_i,
     input  accept_info_t                   accept_i,
-    input  cycle_t                         planned_free_i,
+    input  logic         [BeatCountBits-1:0] free_beats_i,
     output cycle_t                         run_cycle_o,
     output logic                           running_o,
     output logic                           flushing_o,
@@ -194,13 +195,25 @@ module jtg_sched
     end
   end
 
+  // selection record, registered by the select stage
+  logic sel_valid;
+  channel_t sel_channel;
+  logic [FlowBits-1:0] sel_flow;
+  cycle_t sel_due;
+  logic [NumChannels-1:0] sel_wheel;
+  logic [NumChannels-1:0] sel_late;
+
   // formation
-  logic choose;
+  logic commit;
   logic stale;
-  logic [FlowBits-1:0] choice_flow;
-  channel_t choice_channel;
-  cycle_t choice_due;
   logic enabled;
+  cycle_t enable_cycle;
+  logic [17:0] enable_offset;
+  logic forming;
+  logic forming_drop;
+  logic [FlowBits-1:0] forming_flow;
+  channel_t forming_channel;
+  cycle_t forming_due;
   delta_t successor_delta;
   logic successor_paced;
   cycle_t paced_due;
@@ -229,15 +242,22 @@ module jtg_sched
       .run_cycle_i      (run_cycle_q),
       .running_i        (live),
       .flush_i          (clear),
-      .choose_i         (choose),
-      .choose_flow_i    (choice_flow),
-      .choose_due_i     (choice_due),
-      .planned_free_i   (planned_free_i),
+      .choose_i         (commit),
+      .choose_flow_i    (sel_flow),
+      .choose_due_i     (sel_due),
+      .free_beats_i     (free_beats_i),
       .stale_o          (stale),
       .enabled_o        (enabled),
       .successor_delta_o(successor_delta),
       .successor_paced_o(successor_paced),
       .paced_due_o      (paced_due),
+      .enable_cycle_o   (enable_cycle),
+      .enable_offset_o  (enable_offset),
+      .forming_o        (forming),
+      .forming_drop_o   (forming_drop),
+      .forming_flow_o   (forming_flow),
+      .forming_channel_o(forming_channel),
+      .forming_due_o    (forming_due),
       .start_i          (start),
       .start_busy_o     (start_busy),
       .profile_read_o   (profile_read),
@@ -402,6 +422,10 @@ module jtg_sched
   cycle_t [NumChannels-1:0] late_due;
   logic [NumChannels-1:0] late_link;
   logic [NumChannels-1:0][FlowBits-1:0] late_tail;
+  cycle_t [NumChannels-1:0] wheel_second_due;
+  logic [NumChannels-1:0] wheel_two;
+  cycle_t [NumChannels-1:0] late_second_due;
+  logic [NumChannels-1:0] late_moved;
 
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
     localparam int unsigned WheelLink = WheelLinks + channel;
@@ -432,6 +456,10 @@ module jtg_sched
         .late_valid_o     (late_valid[channel]),
         .late_flow_o      (late_flow[channel]),
         .late_due_o       (late_due[channel]),
+        .wheel_second_due_o(wheel_second_due[channel]),
+        .wheel_two_o      (wheel_two[channel]),
+        .late_second_due_o(late_second_due[channel]),
+        .late_head_moved_o(late_moved[channel]),
         .link_wheel_o     (link_write[WheelLink]),
         .link_wheel_flow_o(link_flow[WheelLink]),
         .link_wheel_next_o(link_next[WheelLink]),
@@ -461,66 +489,140 @@ module jtg_sched
     end
   end
 
-  // choice, never in the cycle after a choice or a drop
-  logic chose_q;
-  logic offer_valid;
-  logic choice_enable;
+  // holding set
+  logic [HoldingEntries-1:0] hold_valid;
+  logic [HoldingEntries-1:0][FlowBits-1:0] hold_flow;
+  channel_t [HoldingEntries-1:0] hold_channel;
+  cycle_t [HoldingEntries-1:0] hold_due;
+  logic [HoldingEntries-1:0][HoldingEntries-1:0] hold_older;
+  logic [HoldingEntries-1:0] hold_fresh;
 
-  assign choice_enable = live && !quiesce_i && !chose_q;
-
-  jtg_sched_choice #(
+  jtg_sched_hold #(
       .FLOWS_PER_PORT(FLOWS_PER_PORT)
-  ) u_choice (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .clear_i         (clear),
-      .run_cycle_i     (run_cycle_q),
-      .enable_i        (choice_enable),
-      .ready_i         (desc_ready_i),
-      .credit_ok_i     (credit_ok_i),
-      .wheel_valid_i   (wheel_valid),
-      .wheel_flow_i    (wheel_flow),
-      .wheel_due_i     (wheel_due),
-      .late_valid_i    (late_valid),
-      .late_flow_i     (late_flow),
-      .late_due_i      (late_due),
-      .late_busy_i     (late_valid),
-      .hold_i          (place_hold && !clear),
-      .hold_flow_i     (place_flow),
-      .hold_channel_i  (place_channel),
-      .hold_due_i      (place_due),
-      .offer_valid_o   (offer_valid),
-      .choose_o        (choose),
-      .choice_channel_o(choice_channel),
-      .choice_flow_o   (choice_flow),
-      .choice_due_o    (choice_due),
-      .offer_o         (offer_o),
-      .pop_wheel_o     (pop_wheel),
-      .pop_late_o      (pop_late),
-      .move_o          (move),
-      .move_flow_o     (move_flow),
-      .move_due_o      (move_due),
-      .move_item_o     (move_item),
-      .item_flow_o     (item_flow),
-      .item_channel_o  (item_channel)
+  ) u_hold (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear),
+      .place_i        (place_hold && !clear),
+      .place_flow_i   (place_flow),
+      .place_channel_i(place_channel),
+      .place_due_i    (place_due),
+      .move_i         (move_item),
+      .valid_o        (hold_valid),
+      .flow_o         (hold_flow),
+      .channel_o      (hold_channel),
+      .due_o          (hold_due),
+      .older_o        (hold_older),
+      .fresh_o        (hold_fresh)
   );
+
+  // order stage, for a commit two cycles later
+  item_set_t [OrderItems-1:0] ahead;
+  item_set_t eligible_now;
+  item_set_t eligible_next;
+
+  jtg_sched_order u_order (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (start),
+      .start_cycle_i     (StartCycle),
+      .wheel_valid_i     (wheel_valid),
+      .wheel_due_i       (wheel_due),
+      .wheel_second_due_i(wheel_second_due),
+      .wheel_two_i       (wheel_two),
+      .merge_due_i       (merge_due),
+      .late_due_i        (late_due),
+      .late_second_due_i (late_second_due),
+      .pop_wheel_i       (pop_wheel),
+      .pop_late_i        (pop_late),
+      .hold_due_i        (hold_due),
+      .placed_due_i      (place_due),
+      .forming_due_i     (forming_due),
+      .commit_i          (commit),
+      .commit_due_i      (sel_due),
+      .successor_delta_i (successor_delta),
+      .successor_paced_i (successor_paced),
+      .paced_due_i       (paced_due),
+      .enable_cycle_i    (enable_cycle),
+      .enable_offset_i   (enable_offset),
+      .before_o          (ahead),
+      .eligible_now_o    (eligible_now),
+      .eligible_next_o   (eligible_next)
+  );
+
+  // select stage, for a commit in the next cycle
+  jtg_sched_select #(
+      .FLOWS_PER_PORT(FLOWS_PER_PORT)
+  ) u_select (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear),
+      .before_i         (ahead),
+      .eligible_now_i   (eligible_now),
+      .eligible_next_i  (eligible_next),
+      .wheel_valid_i    (wheel_valid),
+      .wheel_flow_i     (wheel_flow),
+      .wheel_due_i      (wheel_due),
+      .late_valid_i     (late_valid),
+      .late_flow_i      (late_flow),
+      .late_due_i       (late_due),
+      .late_moved_i     (late_moved),
+      .hold_valid_i     (hold_valid),
+      .hold_flow_i      (hold_flow),
+      .hold_channel_i   (hold_channel),
+      .hold_due_i       (hold_due),
+      .hold_older_i     (hold_older),
+      .hold_fresh_i     (hold_fresh),
+      .placed_i         (place && !place_start),
+      .placed_flow_i    (place_flow),
+      .placed_channel_i (place_channel),
+      .placed_due_i     (place_due),
+      .forming_i        (forming),
+      .forming_drop_i   (forming_drop),
+      .forming_flow_i   (forming_flow),
+      .forming_channel_i(forming_channel),
+      .forming_due_i    (forming_due),
+      .credit_next_ok_i (credit_next_ok_i),
+      .offer_o          (offer_o),
+      .move_o           (move),
+      .move_flow_o      (move_flow),
+      .move_due_o       (move_due),
+      .move_item_o      (move_item),
+      .item_flow_o      (item_flow),
+      .item_channel_o   (item_channel),
+      .sel_valid_o      (sel_valid),
+      .sel_channel_o    (sel_channel),
+      .sel_flow_o       (sel_flow),
+      .sel_due_o        (sel_due),
+      .sel_wheel_o      (sel_wheel),
+      .sel_late_o       (sel_late)
+  );
+
+  // commit stage, never in the cycle after a commit
+  logic chose_q;
+  logic commit_open;
+
+  assign commit_open = sel_valid && live && !quiesce_i && !chose_q;
+  assign commit      = commit_open && desc_ready_i;
+  assign pop_wheel   = commit ? sel_wheel : '0;
+  assign pop_late    = commit ? sel_late : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chose_q    <= 1'b0;
       tx_event_o <= '0;
     end else begin
-      chose_q            <= choose;
-      tx_event_o.dropped <= choose && stale;
+      chose_q            <= commit;
+      tx_event_o.dropped <= commit && stale;
     end
   end
 
-  // a stale cell is dropped at the choice without a credit
-  assign desc_valid_o      = offer_valid && !stale;
-  assign consume_valid_o   = choose && !stale;
-  assign consume_channel_o = choice_channel;
+  // a stale cell is dropped at the commit without a credit
+  assign desc_valid_o      = commit_open && !stale;
+  assign consume_valid_o   = commit && !stale;
+  assign consume_channel_o = sel_channel;
 
-  assign desc_o = '{flow : FlowBase | 16'(choice_flow), channel: choice_channel, due: choice_due};
+  assign desc_o = '{flow : FlowBase | 16'(sel_flow), channel: sel_channel, due: sel_due};
 
   // cell store, written at the end of F1 and read for the committed cell
   cell_info_t store_data;
@@ -532,7 +634,7 @@ module jtg_sched
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .read_i      (consume_valid_o),
-      .read_addr_i (choice_flow),
+      .read_addr_i (sel_flow),
       .read_data_o (store_data),
       .write_i     (store_write),
       .write_addr_i(store_flow),
@@ -548,8 +650,7 @@ module jtg_sched
                     request_data[7*AxilDataBits-1:6*AxilDataBits+8],
                     request_data[5*AxilDataBits-1:4*AxilDataBits+8],
                     request_data[3*AxilDataBits-1:2*AxilDataBits+8], request_data[15:10], accept_i.flow[15:FlowBits], migrating,
-                    table_req_i.index[TableIndexBits-1:FlowBits], enabled,
-                    successor_delta, successor_paced, paced_due};
+                    table_req_i.index[TableIndexBits-1:FlowBits], enabled};
 
   `JTG_ASSERT_STATIC(FlowsPowerOfTwo, FLOWS_PER_PORT == (1 << FlowBits))
   `JTG_ASSERT_STATIC(PortInRange, PORT < NUM_PORTS)
@@ -557,6 +658,15 @@ module jtg_sched
   `JTG_ASSERT(NoChoiceWhenQuiesced, quiesce_i |-> !consume_valid_o)
   `JTG_ASSERT(BuilderBusyAfterChoice, consume_valid_o |=> !desc_ready_i)
   `JTG_ASSERT_KNOWN(DescValidKnown, desc_valid_o)
+  `JTG_ASSERT(CommitDueReached, commit |-> !cycle_lt(run_cycle_q + cycle_t'(ChoiceLead), sel_due))
+
+  // the popped cell is the selected one
+  for (genvar channel = 0; channel < NumChannels; channel++) begin : g_pop
+    `JTG_ASSERT(PopWheelSelected, pop_wheel[channel] |-> wheel_valid[channel] &&
+                wheel_flow[channel] == sel_flow)
+    `JTG_ASSERT(PopLateSelected, pop_late[channel] |-> late_valid[channel] ?
+                late_flow[channel] == sel_flow : move[channel] && move_flow[channel] == sel_flow)
+  end
 
   // a refill reads a next pointer that no port writes in that cycle
   for (genvar port = 0; port < LinkWrites; port++) begin : g_refill_link

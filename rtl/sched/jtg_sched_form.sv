@@ -18,13 +18,22 @@ module jtg_sched_form
     input  logic                            choose_i,
     input  logic        [     FlowBits-1:0] choose_flow_i,
     input  cycle_t                          choose_due_i,
-    input  cycle_t                          planned_free_i,
+    input  logic        [BeatCountBits-1:0] free_beats_i,
     output logic                            stale_o,
     output logic                            enabled_o,
     // successor of the committed cell, for the order stage
     output delta_t                          successor_delta_o,
     output logic                            successor_paced_o,
     output cycle_t                          paced_due_o,
+    // enable waiting for its formation slot
+    output cycle_t                          enable_cycle_o,
+    output logic        [             17:0] enable_offset_o,
+    // cell in F1, placed in the next cycle
+    output logic                            forming_o,
+    output logic                            forming_drop_o,
+    output logic        [     FlowBits-1:0] forming_flow_o,
+    output channel_t                        forming_channel_o,
+    output cycle_t                          forming_due_o,
     // run start placement of every flow
     input  logic                            start_i,
     output logic                            start_busy_o,
@@ -55,17 +64,7 @@ module jtg_sched_form
 );
 
   localparam int unsigned WordBits = AxilDataBits;
-  localparam int unsigned HalfBits = 16;
-
-  typedef logic [HalfBits-1:0] half_t;
-
-  function automatic half_t next_half(logic [31:0] state);
-    return half_t'(xorshift_step(state) >> HalfBits);
-  endfunction
-
-  // per-flow formation fields in flops, read with the committed flow
-  form_fields_t fields_q[FLOWS_PER_PORT];
-  logic [ProfileBits-1:0] profile_q[FLOWS_PER_PORT];
+  // per-flow bits, read with the committed flow
   logic [FLOWS_PER_PORT-1:0] enable_q;
   logic [FLOWS_PER_PORT-1:0] linked_q;
   logic [FLOWS_PER_PORT-1:0] stale_q;
@@ -130,10 +129,7 @@ module jtg_sched_form
   logic [FlowBits-1:0] f0_flow;
   logic table_hits_f0;
 
-  // a written entry restarts the xorshift state from its seed
-  half_t table_half;
-
-  assign table_half = next_half(seed_state(table_setup_q.seed));
+  // a write to the committed flow or to the flow of the formation slot
   assign table_hits_choice = table_write_go && table_flow_q == choose_flow_i;
   assign table_hits_f0 = table_write_go && table_flow_q == f0_flow;
 
@@ -248,73 +244,62 @@ module jtg_sched_form
     else start_word = flow_read_data;
   end
 
-  // commit-cycle reads of the formation fields
+  // commit-cycle reads of the formation fields, and the due of the cell formed now
   delta_t f0_delta;
-  half_t f0_half;
-  logic [BeatCountBits-1:0] f0_beats;
   logic f0_paced;
-  channel_t f0_channel;
-  logic [ProfileBits-1:0] f0_profile;
-  cycle_t f0_paced_start;
-  logic [6:0] f0_paced_low;
   cycle_t f0_paced_due;
   cycle_t f0_due;
+  channel_t f0_channel;
+  logic [ProfileBits-1:0] f0_profile;
+  spread_part_t f0_part_low;
+  spread_part_t f0_part_high;
+  form_fields_t f1_fields;
+  logic f1_valid_q;
+  logic [FlowBits-1:0] f1_flow_q;
 
-  always_comb begin
-    f0_delta   = fields_q[f0_flow].delta;
-    f0_half    = fields_q[f0_flow].half;
-    f0_beats   = fields_q[f0_flow].beats;
-    f0_paced   = fields_q[f0_flow].paced;
-    f0_channel = fields_q[f0_flow].channel;
-    f0_profile = profile_q[f0_flow];
-    if (table_hits_f0) begin
-      f0_half    = table_half;
-      f0_channel = table_setup_q.channel;
-      f0_profile = table_setup_q.profile;
-    end else if (f0_mode == FormStart) begin
-      f0_half    = next_half(seed_state(start_word.setup.seed));
-      f0_channel = start_word.setup.channel;
-    end
-  end
+  jtg_sched_fields #(
+      .FLOWS_PER_PORT(FLOWS_PER_PORT)
+  ) u_fields (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .sweep_i        (sweep_i),
+      .sweep_flow_i   (sweep_flow_i),
+      .run_cycle_i    (run_cycle_i),
+      .free_beats_i   (free_beats_i),
+      .flow_i         (f0_flow),
+      .mode_i         (f0_mode),
+      .commit_due_i   (choose_due_i),
+      .start_seed_i   (start_word.setup.seed),
+      .start_channel_i(start_word.setup.channel),
+      .table_write_i  (table_write_go),
+      .table_flow_i   (table_flow_q),
+      .table_seed_i   (table_setup_q.seed),
+      .table_channel_i(table_setup_q.channel),
+      .table_profile_i(table_setup_q.profile),
+      .write_i        (f1_valid_q),
+      .write_flow_i   (f1_flow_q),
+      .write_fields_i (f1_fields),
+      .spread_i       (profile_spread_i),
+      .delta_o        (f0_delta),
+      .paced_o        (f0_paced),
+      .paced_due_o    (f0_paced_due),
+      .due_o          (f0_due),
+      .channel_o      (f0_channel),
+      .profile_o      (f0_profile),
+      .part_low_o     (f0_part_low),
+      .part_high_o    (f0_part_high)
+  );
 
-  // the paced successor starts at c + 2 or when the port is free, and the beat count adds
-  // into the low bits with the upper bits incremented ahead
-  logic [CycleBits-7:0] f0_paced_upper;
-
-  always_comb begin
-    f0_paced_start = run_cycle_i + cycle_t'(PlacementDelay);
-    if (cycle_lt(f0_paced_start, planned_free_i)) begin
-      f0_paced_start = planned_free_i;
-    end
-    f0_paced_upper = f0_paced_start[CycleBits-1:6] + 1'b1;
-    f0_paced_low = {1'b0, f0_paced_start[5:0]} + 7'(f0_beats);
-    f0_paced_due = f0_paced_low[6] ? {f0_paced_upper, f0_paced_low[5:0]} :
-        {f0_paced_start[CycleBits-1:6], f0_paced_low[5:0]};
-    f0_due = choose_due_i + cycle_t'(f0_delta);
-    if (f0_mode == FormDrop) begin
-      f0_due = choose_due_i;
-    end else if (f0_paced) begin
-      f0_due = f0_paced_due;
-    end
-  end
-
+  assign enable_cycle_o    = enable_cycle_q;
+  assign enable_offset_o   = enable_offset_q;
   assign successor_delta_o = f0_delta;
   assign successor_paced_o = f0_paced;
   assign paced_due_o       = f0_paced_due;
   assign profile_read_o    = f0_valid;
   assign profile_index_o   = f0_profile;
 
-  // two 8x16 partial products of the random spread
-  spread_part_t f0_part_low;
-  spread_part_t f0_part_high;
-
-  assign f0_part_low  = f0_half * profile_spread_i[7:0];
-  assign f0_part_high = f0_half * profile_spread_i[15:8];
-
   // F1: gap, delta and the successor's fields
-  logic f1_valid_q;
   form_mode_e f1_mode_q;
-  logic [FlowBits-1:0] f1_flow_q;
   cycle_t f1_due_q;
   logic f1_paced_q;
   cycle_t f1_enable_due_q;
@@ -426,30 +411,23 @@ module jtg_sched_form
     f1_info.seq    = f1_seq;
   end
 
+  assign forming_o         = f1_valid_q && f1_mode_q != FormStart;
+  assign forming_drop_o    = f1_mode_q == FormDrop;
+  assign forming_flow_o    = f1_flow_q;
+  assign forming_channel_o = f1_channel_q;
+  assign forming_due_o     = f1_due;
+
   assign store_write_o = f1_valid_q && !flush_i;
   assign store_flow_o  = f1_flow_q;
   assign store_info_o  = f1_info;
 
   // formation fields of the new cell, unless a table write to the flow takes them
-  form_fields_t f1_fields;
-
   always_comb begin
     f1_fields.delta   = f1_delta;
     f1_fields.half    = next_half(f1_xorshift);
     f1_fields.beats   = cell_beats(f1_info.length);
     f1_fields.paced   = profile_i.kind == ProfilePaced;
     f1_fields.channel = (f1_mode_q == FormStart) ? f1_setup.channel : f1_channel_q;
-  end
-
-  for (genvar flow = 0; flow < FLOWS_PER_PORT; flow ++) begin : g_fields
-    always_ff @(posedge clk_i) begin
-      if (table_write_go && table_flow_q == FlowBits'(flow)) begin
-        fields_q[flow].half    <= table_half;
-        fields_q[flow].channel <= table_setup_q.channel;
-      end else if (f1_valid_q && f1_flow_q == FlowBits'(flow)) begin
-        fields_q[flow] <= f1_fields;
-      end
-    end
   end
 
   // F2: placement, ramp clamp, ideal times and the write-back
@@ -642,14 +620,6 @@ module jtg_sched_form
       if (sweep_i) begin
         given_back_q[sweep_flow_i] <= 1'b0;
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (table_write_go) begin
-      profile_q[table_flow_q] <= table_word.setup.profile;
-    end else if (sweep_i) begin
-      profile_q[sweep_flow_i] <= '0;
     end
   end
 

@@ -13,6 +13,29 @@ package jtg_sched_pkg;
   // flush waits for the formation pipeline to drain
   localparam int unsigned FlushDrainCycles = 6;
 
+  // items of the order stage: queue heads, holding entries and the cells being placed
+  localparam int unsigned ItemWheel = 0;
+  localparam int unsigned ItemLate = NumChannels;
+  localparam int unsigned ItemHold = 2 * NumChannels;
+  localparam int unsigned ItemPlaced = ItemHold + HoldingEntries;
+  localparam int unsigned ItemForming = ItemPlaced + 1;
+  localparam int unsigned ItemSuccessor = ItemPlaced + 2;
+  localparam int unsigned ItemReplacement = ItemPlaced + 3;
+  localparam int unsigned OrderItems = ItemPlaced + 4;
+
+  // the cells the select stage sees: heads, entries, the cell placed now and the one in F1
+  localparam int unsigned ViewWheel = 0;
+  localparam int unsigned ViewLate = NumChannels;
+  localparam int unsigned ViewHold = 2 * NumChannels;
+  localparam int unsigned ViewPlaced = ViewHold + HoldingEntries;
+  localparam int unsigned ViewForming = ViewPlaced + 1;
+  localparam int unsigned ViewItems = ViewPlaced + 2;
+  // holding entries and the cell placed now, as the holding unit sees them
+  localparam int unsigned HoldItems = HoldingEntries + 1;
+
+  typedef logic [OrderItems-1:0] item_set_t;
+  typedef logic [HoldItems-1:0] hold_set_t;
+
   typedef logic [BlockBits-1:0] block_t;
 
   // due step from a cell to its flow's next cell, at most 2^16 cycles
@@ -126,6 +149,15 @@ package jtg_sched_pkg;
     return value;
   endfunction
 
+  // upper half of the state advanced once, as the formation arrays keep it
+  localparam int unsigned HalfBits = 16;
+
+  typedef logic [HalfBits-1:0] half_t;
+
+  function automatic half_t next_half(logic [31:0] state);
+    return half_t'(xorshift_step(state) >> HalfBits);
+  endfunction
+
   // Run cycles are compared by the sign of their modular difference, which is
   // exact for any two values less than 2^47 apart, across 2^47 and 2^48 too.
   function automatic logic cycle_lt(cycle_t a, cycle_t b);
@@ -136,6 +168,29 @@ package jtg_sched_pkg;
 
   function automatic logic cycle_le(cycle_t a, cycle_t b);
     return !cycle_lt(b, a);
+  endfunction
+
+  // a + b against x from a 3:2 compressor, one carry chain for the order, none for equality
+  function automatic logic sum_lt(cycle_t a, cycle_t b, cycle_t x);
+    cycle_t inverse;
+    cycle_t sum;
+    cycle_t carry;
+    cycle_t difference;
+    inverse = ~x;
+    sum = a ^ b ^ inverse;
+    carry = ((a & b) | (a & inverse) | (b & inverse)) << 1;
+    difference = sum + carry + cycle_t'(1);
+    return difference[CycleBits-1];
+  endfunction
+
+  function automatic logic sum_eq(cycle_t a, cycle_t b, cycle_t x);
+    cycle_t inverse;
+    cycle_t sum;
+    cycle_t carry;
+    inverse = ~x;
+    sum = a ^ b ^ inverse;
+    carry = ((a & b) | (a & inverse) | (b & inverse)) << 1;
+    return &(sum ^ carry);
   endfunction
 
   function automatic logic block_lt(block_t a, block_t b);

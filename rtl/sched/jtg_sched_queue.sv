@@ -35,6 +35,11 @@ module jtg_sched_queue
     output logic                      late_valid_o,
     output logic       [FlowBits-1:0] late_flow_o,
     output cycle_t                    late_due_o,
+    // seconds for the order stage, and a late head that the move of this cycle brings
+    output cycle_t                    wheel_second_due_o,
+    output logic                      wheel_two_o,
+    output cycle_t                    late_second_due_o,
+    output logic                      late_head_moved_o,
     // next pointer writes, the late ones made by holding entry
     output logic                      link_wheel_o,
     output logic       [FlowBits-1:0] link_wheel_flow_o,
@@ -109,6 +114,10 @@ module jtg_sched_queue
   assign late_flow_o   = late_now.head.flow;
   assign late_due_o    = late_now.head.due;
 
+  assign wheel_second_due_o = wheel_q.second.due;
+  assign wheel_two_o        = wheel_q.size == QueueTwo || wheel_q.size == QueueMore;
+  assign late_second_due_o  = late_q.second.due;
+
   // wheel queue, pop then merge
   queue_t wheel_popped;
   logic   merge_single;
@@ -173,6 +182,7 @@ module jtg_sched_queue
     end
   end
 
+  assign late_head_moved_o = late_move && late_popped.size == QueueEmpty;
   assign late_link_o = late_move && (late_popped.size == QueueTwo || late_popped.size == QueueMore);
   assign late_tail_o = late_popped.tail;
 

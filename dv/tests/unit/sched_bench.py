@@ -103,6 +103,7 @@ class Model:
         self.active = [Profile() for _ in range(64)]
         self.credit = [0] * CHANNELS
         self.returns = collections.defaultdict(lambda: [0] * CHANNELS)
+        self.credit_set = collections.defaultdict(dict)
         self.running = False
         self.order = 0
         self.reset_queues()
@@ -271,6 +272,8 @@ class Model:
         returned = self.returns.pop(c, [0] * CHANNELS)
         for channel in range(CHANNELS):
             self.credit[channel] += returned[channel]
+        for channel, count in self.credit_set.pop(c, {}).items():
+            self.credit[channel] = count
         for flow_index, mode, ideal in self.to_form:
             flow = self.flows[flow_index]
             if mode in ("drop", "enable") and not flow.enable:
@@ -354,6 +357,12 @@ class Model:
             return flow, slip
         return None
 
+    def credit_next(self, c):
+        """Channels with credit in cycle c + 1 if no cell is chosen in c."""
+        returned = self.returns.get(c + 1, [0] * CHANNELS)
+        later = self.credit_set.get(c + 1, {})
+        return [later.get(channel, self.credit[channel] + returned[channel]) > 0 for channel in range(CHANNELS)]
+
     def next_event(self, c):
         """Earliest cycle after c in which the model may act, for skipping idle stretches."""
         if self.start_at is not None and c < self.start_at + 2 + self.flows_per_port:
@@ -372,6 +381,8 @@ class Model:
             times.append(self.staged[1])
         if self.returns:
             times.append(min(self.returns))
+        if self.credit_set:
+            times.append(min(self.credit_set))
         return max(c + 1, min(times))
 
 
@@ -386,6 +397,7 @@ class Bench:
         self.drops_expected = []
         self.actions = collections.defaultdict(list)
         self.store_expected = None
+        self.checks = collections.defaultdict(list)
 
     async def reset(self):
         dut = self.dut
@@ -393,7 +405,7 @@ class Bench:
         for name in ("start_i", "stop_i", "apply_i", "quiesce_i", "desc_ready_i", "accept_valid_i",
                      "table_valid_i", "table_write_i"):
             getattr(dut, name).value = 0
-        for name in ("credit_ok_i", "accept_flow_i", "accept_slip_i", "planned_free_i",
+        for name in ("credit_ok_i", "credit_next_ok_i", "accept_flow_i", "accept_slip_i", "free_beats_i",
                      "table_id_i", "table_index_i", "table_data_i"):
             getattr(dut, name).value = 0
         dut.init_done_i.value = 0
@@ -482,13 +494,18 @@ class Bench:
     def add_credit(self, cycle, channel, count):
         self.model.returns[cycle][channel] += count
 
+    def set_credit(self, cycle, channel, count):
+        """Counter of a channel set from cycle on, as a resynchronization load does."""
+        self.model.credit_set[cycle][channel] = count
+
     def drive(self, c):
         dut = self.dut
         model = self.model
         credit = sum(1 << channel for channel in range(CHANNELS) if model.credit[channel] > 0)
         dut.credit_ok_i.value = credit
+        dut.credit_next_ok_i.value = sum(1 << channel for channel, ok in enumerate(model.credit_next(c)) if ok)
         dut.desc_ready_i.value = int(model.ready)
-        dut.planned_free_i.value = model.planned & ((1 << CYCLE_BITS) - 1)
+        dut.free_beats_i.value = min(max(model.planned - c, 0), 8)
         accepted = model.accept(c)
         if accepted is None:
             dut.accept_valid_i.value = 0
@@ -518,6 +535,8 @@ class Bench:
         expected = model.choose(c, quiesced)
         model.end(c, expected)
         self.compare(c, expected)
+        for check in self.checks.pop(c, []):
+            check(c)
         if self.drops_expected and self.drops_expected[0] == c - 1:
             assert dut.dropped_o.value == 1, f"cycle {c}: drop expected"
             self.drops_expected.pop(0)
@@ -567,12 +586,43 @@ class Bench:
             return
         chosen, *want = self.store_expected
         self.store_expected = None
+        self.checks = collections.defaultdict(list)
         if chosen != c - 1:
             return
         dut = self.dut
         got = [dut.desc_seq_o.value.to_unsigned(), dut.desc_length_o.value.to_unsigned(),
                dut.desc_tag_o.value.to_unsigned()]
         assert got == want, f"cycle {chosen}: store fields {got}, expected {want}"
+
+    def stage(self):
+        """Registers of the select and order stages and the commit's pops, read in this cycle."""
+        sched = self.dut.u_sched
+        select = sched.u_select
+        return {
+            "valid": int(select.sel_valid_o.value),
+            "flow": select.sel_flow_o.value.to_unsigned(),
+            "due": signed48(select.sel_due_o.value.to_unsigned()),
+            "wheel": select.sel_wheel_o.value.to_unsigned(),
+            "late": select.sel_late_o.value.to_unsigned(),
+            "eligible_next": sched.u_order.eligible_next_o.value.to_unsigned(),
+            "forming": int(sched.u_form.forming_o.value),
+            "forming_drop": int(sched.u_form.forming_drop_o.value),
+            "forming_flow": sched.u_form.forming_flow_o.value.to_unsigned(),
+            "commit": int(sched.u_form.choose_i.value),
+            "merge": sched.u_wheel.merge_valid_o.value.to_unsigned(),
+            "move": select.move_o.value.to_unsigned(),
+        }
+
+    def expect_stage(self, cycle, **fields):
+        """Stage registers expected in a cycle, checked at its end."""
+
+        def check(c):
+            got = self.stage()
+            wrong = {name: (got[name], value) for name, value in fields.items()
+                     if not (value(got[name]) if callable(value) else got[name] == value)}
+            assert not wrong, f"cycle {c}: stage registers (got, expected) {wrong}"
+
+        self.checks[cycle].append(check)
 
     def write_live(self, flow):
         """Flow write requested in this cycle, performed in the next free write cycle."""
@@ -636,6 +686,8 @@ class Bench:
         target = min(self.model.next_event(self.cycle - 1), end) - SKIP_MARGIN
         if self.actions and min(self.actions) <= target:
             target = min(self.actions) - 1
+        if self.checks and min(self.checks) <= target:
+            target = min(self.checks) - 1
         if NO_SKIP or target - self.cycle < 2 * SKIP_MARGIN:
             return
         await FallingEdge(dut.clk_i)

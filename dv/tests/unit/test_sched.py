@@ -35,10 +35,13 @@ SOURCES = [
     "rtl/sched/jtg_sched_links.sv",
     "rtl/sched/jtg_sched_wheel.sv",
     "rtl/sched/jtg_sched_queue.sv",
-    "rtl/sched/jtg_sched_choice.sv",
+    "rtl/sched/jtg_sched_hold.sv",
+    "rtl/sched/jtg_sched_order.sv",
+    "rtl/sched/jtg_sched_select.sv",
     "rtl/sched/jtg_sched_profile.sv",
     "rtl/sched/jtg_sched_slip.sv",
     "rtl/sched/jtg_sched_gap.sv",
+    "rtl/sched/jtg_sched_fields.sv",
     "rtl/sched/jtg_sched_form.sv",
     "rtl/sched/jtg_sched.sv",
     "dv/tests/unit/jtg_sched_harness.sv",
@@ -98,8 +101,8 @@ async def test_late_queue_grows(dut):
         await bench.set_flow(Flow(index, channel=5, offset=10 + 2 * index))
     credit = full_credit()
     await bench.start(credit)
+    bench.set_credit(400, 5, 0)
     await bench.run(400)
-    bench.model.credit[5] = 0
     bench.add_credit(524, 5, 4000)
     await bench.run(3000)
     dut._log.info("checked %d choices", bench.checked)
@@ -267,6 +270,11 @@ async def test_reenable_after_drop(dut):
     # dropped in 298 and 308, enables performed in 299 and 310
     bench.actions[298].append(bench.write_live(Flow(4, channel=1, offset=10, seq=50)))
     bench.actions[309].append(bench.write_live(Flow(5, channel=2, offset=10, seq=60)))
+    # the drops of disabled flows place no replacement
+    bench.expect_stage(298, commit=1, flow=4)
+    bench.expect_stage(299, forming=0)
+    bench.expect_stage(308, commit=1, flow=5)
+    bench.expect_stage(309, forming=0)
     await bench.run(700)
     assert bench.drops_expected == []
     for flow in (4, 5):
@@ -285,6 +293,10 @@ async def test_merge_while_refill(dut):
     # slot 103 merges in cycle 99, while the second of the queue popped in 98 is refilled
     await bench.set_flow(Flow(7, channel=1, offset=103))
     await bench.start(full_credit())
+    bench.expect_stage(98, valid=1, flow=4, wheel=1 << 1, commit=1)
+    bench.expect_stage(99, merge=1 << 1, commit=0)
+    for cycle, flow in ((100, 5), (102, 6), (104, 7)):
+        bench.expect_stage(cycle, valid=1, flow=flow, wheel=1 << 1, late=0, commit=1)
     await bench.run(200)
     chosen = [(c, flow) for c, flow, _, _ in bench.model.choices if c < 120]
     assert chosen == [(98, 4), (100, 5), (102, 6), (104, 7)], chosen
@@ -300,6 +312,9 @@ async def test_late_pop_and_move(dut):
     # the choice of flow 10 in 102 keeps the cell due 105 in the late queue in 103
     await bench.set_flow(Flow(10, channel=4, profile=1, offset=104))
     await bench.start(full_credit())
+    # in 104 the late head is committed while the cell due 106 moves in behind it
+    bench.expect_stage(104, valid=1, flow=8, due=105, late=1 << 3, commit=1, move=1 << 3)
+    bench.expect_stage(106, valid=1, flow=9, due=106, late=1 << 3, commit=1)
     await bench.run(200)
     chosen = [(c, flow) for c, flow, _, _ in bench.model.choices if c < 107]
     assert chosen == [(98, 8), (100, 9), (102, 10), (104, 8), (106, 9)], chosen
@@ -314,6 +329,10 @@ async def test_last_pop_meets_merge(dut):
     for index in (13, 14):
         await bench.set_flow(Flow(index, channel=2, offset=102))
     await bench.start(full_credit())
+    # the order stage of 98 takes the merge head as the wheel item of channel 2
+    bench.expect_stage(98, valid=1, flow=12, wheel=1 << 2, commit=1, merge=1 << 2)
+    bench.expect_stage(99, eligible_next=lambda bits: bits >> 2 & 1 == 1)
+    bench.expect_stage(100, valid=1, flow=13, due=102, wheel=1 << 2, commit=1)
     await bench.run(200)
     chosen = [(c, flow) for c, flow, _, _ in bench.model.choices if c < 110]
     assert chosen == [(98, 12), (100, 13), (102, 14)], chosen
@@ -408,6 +427,10 @@ async def test_write_in_formation_cycle(dut):
     bench.actions[400].append(bench.write_live(Flow(4, channel=4, offset=20, seq=100)))
     bench.actions[403].append(bench.write_live(Flow(4, channel=4, offset=30, seq=120)))
     bench.actions[672].append(bench.write_live(Flow(5, channel=5, offset=5, seq=140)))
+    # the replacement of the drop in 348 is in F1 in 349, where the select stage takes it
+    bench.expect_stage(348, commit=1, flow=3)
+    bench.expect_stage(349, forming=1, forming_drop=1, forming_flow=3)
+    bench.expect_stage(350, valid=1, flow=3, due=350, commit=1)
     await bench.run(800)
     performed = [(99, 2), (199, 2), (261, 3), (348, 3), (381, 7), (401, 4), (404, 4), (673, 5)]
     assert bench.model.performed == performed, bench.model.performed

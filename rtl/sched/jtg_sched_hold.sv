@@ -1,0 +1,96 @@
+`include "jtg_assert.svh"
+
+module jtg_sched_hold
+  import jtg_pkg::*;
+  import jtg_sched_pkg::*;
+#(
+    parameter int unsigned FLOWS_PER_PORT = 512,
+    localparam int unsigned FlowBits = $clog2(FLOWS_PER_PORT)
+) (
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic                                              clear_i,
+    // cell placed into the holding set this cycle
+    input  logic                                              place_i,
+    input  logic      [      FlowBits-1:0]                    place_flow_i,
+    input  channel_t                                          place_channel_i,
+    input  cycle_t                                            place_due_i,
+    // movers of this cycle, the entries and the cell placed now
+    input  hold_set_t                                         move_i,
+    // entries
+    output logic      [HoldingEntries-1:0]                    valid_o,
+    output logic      [HoldingEntries-1:0][     FlowBits-1:0] flow_o,
+    output channel_t  [HoldingEntries-1:0]                    channel_o,
+    output cycle_t    [HoldingEntries-1:0]                    due_o,
+    // entry placed before each other entry, and entries taken in the last cycle
+    output logic      [HoldingEntries-1:0][HoldingEntries-1:0] older_o,
+    output logic      [HoldingEntries-1:0]                    fresh_o
+);
+
+  logic [HoldingEntries-1:0] valid_q;
+  logic [HoldingEntries-1:0] fresh_q;
+  logic [HoldingEntries-1:0][FlowBits-1:0] flow_q;
+  channel_t [HoldingEntries-1:0] channel_q;
+  cycle_t [HoldingEntries-1:0] due_q;
+  logic [HoldingEntries-1:0][HoldingEntries-1:0] older_q;
+
+  // movers leave, a placed cell that stays takes the lowest free entry
+  logic [HoldingEntries-1:0] free;
+  logic [HoldingEntries-1:0] insert;
+  logic stays;
+
+  assign stays = place_i && !move_i[HoldingEntries];
+
+  always_comb begin
+    for (int index = 0; index < HoldingEntries; index++) begin
+      free[index] = !valid_q[index] || move_i[index];
+    end
+    insert = '0;
+    for (int index = HoldingEntries - 1; index >= 0; index--) begin
+      if (free[index]) begin
+        insert = '0;
+        insert[index] = stays;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      fresh_q <= '0;
+    end else if (clear_i) begin
+      valid_q <= '0;
+      fresh_q <= '0;
+    end else begin
+      valid_q <= (valid_q & ~move_i[HoldingEntries-1:0]) | insert;
+      fresh_q <= insert;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int index = 0; index < HoldingEntries; index++) begin
+      if (insert[index]) begin
+        flow_q[index]    <= place_flow_i;
+        channel_q[index] <= place_channel_i;
+        due_q[index]     <= place_due_i;
+        for (int other = 0; other < HoldingEntries; other++) begin
+          older_q[index][other] <= 1'b0;
+          older_q[other][index] <= (other != index);
+        end
+      end
+    end
+  end
+
+  assign valid_o   = valid_q;
+  assign flow_o    = flow_q;
+  assign channel_o = channel_q;
+  assign due_o     = due_q;
+  assign older_o   = older_q;
+  assign fresh_o   = fresh_q;
+
+  // the set never overflows, and only present cells move
+  `JTG_ASSERT(HoldingRoom, stays |-> |free)
+  `JTG_ASSERT(MoversPresent, (move_i[HoldingEntries-1:0] & ~valid_q) == '0)
+  `JTG_ASSERT(PlacedMoverPresent, move_i[HoldingEntries] |-> place_i)
+
+endmodule

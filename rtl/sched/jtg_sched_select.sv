@@ -1,0 +1,328 @@
+`include "jtg_assert.svh"
+
+module jtg_sched_select
+  import jtg_pkg::*;
+  import jtg_sched_pkg::*;
+#(
+    parameter int unsigned FLOWS_PER_PORT = 512,
+    localparam int unsigned FlowBits = $clog2(FLOWS_PER_PORT)
+) (
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    input  logic                                                clear_i,
+    // order stage of the last cycle
+    input  item_set_t     [    OrderItems-1:0]                  before_i,
+    input  item_set_t                                           eligible_now_i,
+    input  item_set_t                                           eligible_next_i,
+    // queue heads
+    input  logic          [   NumChannels-1:0]                  wheel_valid_i,
+    input  logic          [   NumChannels-1:0][   FlowBits-1:0] wheel_flow_i,
+    input  cycle_t        [   NumChannels-1:0]                  wheel_due_i,
+    input  logic          [   NumChannels-1:0]                  late_valid_i,
+    input  logic          [   NumChannels-1:0][   FlowBits-1:0] late_flow_i,
+    input  cycle_t        [   NumChannels-1:0]                  late_due_i,
+    // late heads of the next cycle that a move of this cycle brings
+    input  logic          [   NumChannels-1:0]                  late_moved_i,
+    // holding entries
+    input  logic          [HoldingEntries-1:0]                  hold_valid_i,
+    input  logic          [HoldingEntries-1:0][   FlowBits-1:0] hold_flow_i,
+    input  channel_t      [HoldingEntries-1:0]                  hold_channel_i,
+    input  cycle_t        [HoldingEntries-1:0]                  hold_due_i,
+    input  logic          [HoldingEntries-1:0][HoldingEntries-1:0] hold_older_i,
+    input  logic          [HoldingEntries-1:0]                  hold_fresh_i,
+    // cell placed now and the cell in F1, placed in the next cycle
+    input  logic                                                placed_i,
+    input  logic          [      FlowBits-1:0]                  placed_flow_i,
+    input  channel_t                                            placed_channel_i,
+    input  cycle_t                                              placed_due_i,
+    input  logic                                                forming_i,
+    input  logic                                                forming_drop_i,
+    input  logic          [      FlowBits-1:0]                  forming_flow_i,
+    input  channel_t                                            forming_channel_i,
+    input  cycle_t                                              forming_due_i,
+    // credit of the next cycle
+    input  logic          [   NumChannels-1:0]                  credit_next_ok_i,
+    output logic          [   NumChannels-1:0]                  offer_o,
+    // movers of this cycle, by channel and by holding item
+    output logic          [   NumChannels-1:0]                  move_o,
+    output logic          [   NumChannels-1:0][   FlowBits-1:0] move_flow_o,
+    output cycle_t        [   NumChannels-1:0]                  move_due_o,
+    output hold_set_t                                           move_item_o,
+    output logic          [     HoldItems-1:0][   FlowBits-1:0] item_flow_o,
+    output channel_t      [     HoldItems-1:0]                  item_channel_o,
+    // selection for the commit of the next cycle
+    output logic                                                sel_valid_o,
+    output channel_t                                            sel_channel_o,
+    output logic          [      FlowBits-1:0]                  sel_flow_o,
+    output cycle_t                                              sel_due_o,
+    output logic          [   NumChannels-1:0]                  sel_wheel_o,
+    output logic          [   NumChannels-1:0]                  sel_late_o
+);
+
+  typedef logic [ViewItems-1:0] view_set_t;
+
+  // order item of a late head that arrived by a move in the last cycle
+  logic [NumChannels-1:0] late_moved_q;
+  item_set_t [NumChannels-1:0] late_item_q;
+
+  // each cell of this cycle with its order item of the last cycle
+  item_set_t [ViewItems-1:0] item_of;
+  logic [ViewItems-1:0] present;
+  channel_t [ViewItems-1:0] channel_of;
+  logic [ViewItems-1:0][FlowBits-1:0] flow_of;
+  cycle_t [ViewItems-1:0] due_of;
+
+  always_comb begin
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      item_of[ViewWheel+channel] = item_set_t'(1) << (ItemWheel + channel);
+      item_of[ViewLate+channel] = late_moved_q[channel] ? late_item_q[channel] :
+          item_set_t'(1) << (ItemLate + channel);
+      present[ViewWheel+channel] = wheel_valid_i[channel];
+      present[ViewLate+channel] = late_valid_i[channel];
+      channel_of[ViewWheel+channel] = channel_t'(channel);
+      channel_of[ViewLate+channel] = channel_t'(channel);
+      flow_of[ViewWheel+channel] = wheel_flow_i[channel];
+      flow_of[ViewLate+channel] = late_flow_i[channel];
+      due_of[ViewWheel+channel] = wheel_due_i[channel];
+      due_of[ViewLate+channel] = late_due_i[channel];
+    end
+    for (int index = 0; index < HoldingEntries; index++) begin
+      item_of[ViewHold+index] = hold_fresh_i[index] ? item_set_t'(1) << (ItemPlaced) :
+          item_set_t'(1) << (ItemHold + index);
+      present[ViewHold+index] = hold_valid_i[index];
+      channel_of[ViewHold+index] = hold_channel_i[index];
+      flow_of[ViewHold+index] = hold_flow_i[index];
+      due_of[ViewHold+index] = hold_due_i[index];
+    end
+    item_of[ViewPlaced] = item_set_t'(1) << (ItemForming);
+    present[ViewPlaced] = placed_i;
+    channel_of[ViewPlaced] = placed_channel_i;
+    flow_of[ViewPlaced] = placed_flow_i;
+    due_of[ViewPlaced] = placed_due_i;
+    item_of[ViewForming] = forming_drop_i ? item_set_t'(1) << (ItemReplacement) : item_set_t'(1) << (ItemSuccessor);
+    present[ViewForming] = forming_i;
+    channel_of[ViewForming] = forming_channel_i;
+    flow_of[ViewForming] = forming_flow_i;
+    due_of[ViewForming] = forming_due_i;
+  end
+
+  // order bits and eligibility of this cycle's cells, picked from the registered ones
+  view_set_t [ViewItems-1:0] ahead;
+  view_set_t eligible_now;
+  view_set_t eligible_next;
+
+  always_comb begin
+    for (int first = 0; first < ViewItems; first++) begin
+      item_set_t row;
+      row = '0;
+      for (int item = 0; item < OrderItems; item++) begin
+        if (item_of[first][item]) row = row | before_i[item];
+      end
+      for (int second = 0; second < ViewItems; second++) begin
+        ahead[first][second] = |(row & item_of[second]);
+      end
+      eligible_now[first]  = present[first] && |(item_of[first] & eligible_now_i);
+      eligible_next[first] = present[first] && |(item_of[first] & eligible_next_i);
+    end
+  end
+
+  // smaller due first, then the earlier placed: entries by age, then the cell placed now,
+  // then the cell in F1
+  function automatic logic precedes(int unsigned first, int unsigned second,
+                                    view_set_t [ViewItems-1:0] order,
+                                    logic [HoldingEntries-1:0][HoldingEntries-1:0] older);
+    logic placed_first;
+    if (order[first][second]) return 1'b1;
+    if (order[second][first]) return 1'b0;
+    if (first >= ViewHold + HoldingEntries || second >= ViewHold + HoldingEntries) begin
+      return first < second;
+    end
+    placed_first = older[first-ViewHold][second-ViewHold];
+    return placed_first;
+  endfunction
+
+  // holding movers of this cycle: eligible now, no eligible earlier cell of the channel
+  hold_set_t mover;
+
+  always_comb begin
+    for (int index = 0; index < HoldItems; index++) begin
+      mover[index] = eligible_now[ViewHold+index];
+      for (int other = 0; other < HoldItems; other++) begin
+        if (other != index && eligible_now[ViewHold+other] &&
+            channel_of[ViewHold+other] == channel_of[ViewHold+index] &&
+            !precedes(ViewHold + index, ViewHold + other, ahead, hold_older_i)) begin
+          mover[index] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign move_item_o = mover;
+
+  always_comb begin
+    move_o      = '0;
+    move_flow_o = '0;
+    move_due_o  = '0;
+    for (int index = 0; index < HoldItems; index++) begin
+      item_flow_o[index]    = flow_of[ViewHold+index];
+      item_channel_o[index] = channel_of[ViewHold+index];
+      if (mover[index]) begin
+        move_o[channel_of[ViewHold+index]]      = 1'b1;
+        move_flow_o[channel_of[ViewHold+index]] = flow_of[ViewHold+index];
+        move_due_o[channel_of[ViewHold+index]]  = due_of[ViewHold+index];
+      end
+    end
+  end
+
+  // movers of the next cycle, among these cells and the cell in F1
+  localparam int unsigned NextItems = HoldItems + 1;
+
+  logic [NextItems-1:0] next_mover;
+
+  always_comb begin
+    for (int index = 0; index < NextItems; index++) begin
+      next_mover[index] = eligible_next[ViewHold+index];
+      for (int other = 0; other < NextItems; other++) begin
+        if (other != index && eligible_next[ViewHold+other] &&
+            channel_of[ViewHold+other] == channel_of[ViewHold+index] &&
+            !precedes(ViewHold + index, ViewHold + other, ahead, hold_older_i)) begin
+          next_mover[index] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // channel offers of the next cycle: the late head is the queue's head, else this cycle's
+  // mover, else the next cycle's mover
+  view_set_t [NumChannels-1:0] late_pick;
+  view_set_t [NumChannels-1:0] late_first;
+  view_set_t [NumChannels-1:0] pick;
+  logic [NumChannels-1:0] late_ok;
+  logic [NumChannels-1:0] wheel_ok;
+  logic [NumChannels-1:0] take_late;
+  logic [NumChannels-1:0] offer_ok;
+
+  always_comb begin
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      view_set_t moving;
+      view_set_t next_moving;
+      moving = '0;
+      next_moving = '0;
+      for (int index = 0; index < NextItems; index++) begin
+        if (channel_of[ViewHold+index] == channel_t'(channel)) begin
+          if (index < HoldItems) moving[ViewHold+index] = mover[index];
+          next_moving[ViewHold+index] = next_mover[index];
+        end
+      end
+      if (late_valid_i[channel]) begin
+        late_pick[channel] = view_set_t'(1) << (ViewLate + channel);
+      end else if (moving != '0) begin
+        late_pick[channel] = moving;
+      end else begin
+        late_pick[channel] = next_moving;
+      end
+      late_ok[channel] = late_pick[channel] != '0;
+      wheel_ok[channel] = eligible_next[ViewWheel+channel];
+      for (int item = 0; item < ViewItems; item++) begin
+        late_first[channel][item] = ahead[item][ViewWheel+channel];
+      end
+      late_first[channel] = late_first[channel] & late_pick[channel];
+      take_late[channel] = late_ok[channel] && (!wheel_ok[channel] || late_first[channel] != '0);
+      offer_ok[channel] = wheel_ok[channel] || late_ok[channel];
+      pick[channel] = take_late[channel] ? late_pick[channel] : view_set_t'(1) << (ViewWheel + channel);
+      offer_o[channel] = eligible_now[ViewWheel+channel] || late_valid_i[channel] ||
+          moving != '0;
+    end
+  end
+
+  // smallest due among channels with credit, the lower channel on a tie
+  view_set_t [NumChannels-1:0] offer_before;
+  logic [NumChannels-1:0] candidate;
+  logic [NumChannels-1:0] winner;
+
+  always_comb begin
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      offer_before[channel] = '0;
+      for (int item = 0; item < ViewItems; item++) begin
+        if (pick[channel][item]) offer_before[channel] = offer_before[channel] | ahead[item];
+      end
+    end
+    candidate = offer_ok & credit_next_ok_i;
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      winner[channel] = candidate[channel];
+      for (int other = 0; other < NumChannels; other++) begin
+        if (other < channel && candidate[other] &&
+            !(|(offer_before[channel] & pick[other]))) begin
+          winner[channel] = 1'b0;
+        end
+        if (other > channel && candidate[other] && |(offer_before[other] & pick[channel])) begin
+          winner[channel] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // selection record
+  view_set_t chosen;
+  channel_t chosen_channel;
+  logic [FlowBits-1:0] chosen_flow;
+  cycle_t chosen_due;
+
+  always_comb begin
+    chosen = '0;
+    chosen_channel = '0;
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      if (winner[channel]) begin
+        chosen = pick[channel];
+        chosen_channel = channel_t'(channel);
+      end
+    end
+    chosen_flow = '0;
+    chosen_due  = '0;
+    for (int item = 0; item < ViewItems; item++) begin
+      if (chosen[item]) begin
+        chosen_flow = flow_of[item];
+        chosen_due  = due_of[item];
+      end
+    end
+  end
+
+  // late heads that a move brings, with the order item the mover has now
+  item_set_t [NumChannels-1:0] moved_item;
+
+  always_comb begin
+    moved_item = '0;
+    for (int index = 0; index < HoldItems; index++) begin
+      if (mover[index]) begin
+        moved_item[channel_of[ViewHold+index]] = (index < HoldingEntries) ?
+            item_set_t'(1) << (ItemHold + index) : item_set_t'(1) << (ItemPlaced);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_valid_o  <= 1'b0;
+      late_moved_q <= '0;
+    end else if (clear_i) begin
+      sel_valid_o  <= 1'b0;
+      late_moved_q <= '0;
+    end else begin
+      sel_valid_o  <= |winner;
+      late_moved_q <= late_moved_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sel_channel_o <= chosen_channel;
+    sel_flow_o    <= chosen_flow;
+    sel_due_o     <= chosen_due;
+    sel_wheel_o   <= winner & ~take_late;
+    sel_late_o    <= winner & take_late;
+    late_item_q   <= moved_item;
+  end
+
+  `JTG_ASSERT(WinnerOneHot, $onehot0(winner))
+  `JTG_ASSERT(WinnerHasCredit, |winner |-> |(winner & credit_next_ok_i))
+
+endmodule

@@ -160,7 +160,6 @@ violation and no setup or hold slack is negative at either corner.
 | `jtg_sched_slip` | 1,572 | 648 | 501.2 | 73.4 | 1,429.5 | 16.8 | 0 | 0 | proved | 09f3c36 |
 | `jtg_sched_queue` | 16,318 | 2,380 | 809.6 | 28.6 | 931.5 | 16.1 | 0 | 0 | proved | 09f3c36 |
 | `jtg_sched_links` | 10,230 | 1,169 | 588.3 | 128.2 | 819.9 | 49.0 | 0 | 0 | proved | 09f3c36 |
-| `jtg_sched_choice` | 61,159 | 6,735 | **-572.3** | 45.8 | 238.2 | 35.9 | 0 | 0 | proved | 09f3c36 |
 | `jtg_sched_wheel` | | | | | | | **5,443** | | proved | 09f3c36 |
 
 The wheel's layout does not close, and the extraction of the final report
@@ -172,7 +171,9 @@ its last column. From 09f3c36 to 34c9e3b only the formation (with its gap
 logic) and the checker changed, so the other rows hold for 34c9e3b as well.
 After 34c9e3b the formation's flow write, the slip table's zeroing and the
 scan start at the scheduler's top changed, and the formation and slip table
-were not laid out again.
+were not laid out again. The one-cycle choice has since been replaced by the
+order, select and commit stages, whose units (`jtg_sched_order`,
+`jtg_sched_select`, `jtg_sched_hold`, `jtg_sched_fields`) are not laid out yet.
 The slow path and the statistics, laid out again at 34c9e3b, gave the same
 figures. The random gap logic (`jtg_sched_gap`) has no register of its own and
 is instantiated in the formation, so it is laid out as part of
