@@ -573,7 +573,7 @@ module jtg_sched
       .hold_due_i       (hold_due),
       .hold_older_i     (hold_older),
       .hold_fresh_i     (hold_fresh),
-      .placed_i         (place && !place_start),
+      .placed_i         (place && !place_start && !clear),
       .placed_flow_i    (place_flow),
       .placed_channel_i (place_channel),
       .placed_due_i     (place_due),
