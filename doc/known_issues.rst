@@ -13,28 +13,24 @@ Timing and area
 
    * - Issue
      - Reason or figure
-   * - 384 MHz is not met by the flow scheduler
-     - Best figure -1,481.5 ps by the timing report and -512.3 ps by the
-       estimate, with 317,634 cells, for one port's scheduler alone (``make
-       synth-unit UNIT=jtg_sched``). The worst path runs from the run cycle
-       register through the eligibility compares of the queue heads and the
-       one-cycle choice to the formation's collision flag, and the estimate's
-       worst path ends at the unregistered consume output. Of the pipelined
-       scheduler of the design manual, the registered queue heads and the
-       split formation are built. The choice split over two cycles (order,
-       select and commit stages with registered outputs) and the single cell
-       store per port are not. Three attempts were made: a flattened choice
-       compare (-2,077.5 ps), the split formation (-1,534.3 ps) and the
-       registered queue heads on top of it (-1,481.5 ps). The current build,
-       with the run start, burst position and flow write fixes, gives
-       -2,786.6 ps by the timing report and -555.4 ps by the estimate (320,180
-       cells), from the run cycle register through the choice and the commit
-       into the random gap's partial products, 71 cells. The fixes added one
-       flow compare to the commit, and the estimate moved by 43 ps against the
-       best build. The timing report moves far more between builds, also in
-       units the fixes did not touch (the wheel from -519.9 ps to -1,568.6 ps),
-       because with the clock out of reach synthesis aims at a relaxed period
-       and its netlist shifts with small changes.
+   * - 384 MHz is not met by the flow scheduler by the timing report
+     - One port's scheduler alone (``make synth-unit UNIT=jtg_sched``, 307,607
+       cells) meets the clock by the estimate with 33 ps to spare and misses
+       by -840.9 ps by the timing report. The timing report's worst path runs
+       from the run cycle register through 25 cells of the wheel's scan to the
+       read bank select of a scan copy (``read_bank_q``), which the split
+       choice did not change. The estimate's latest path runs from the
+       ``quiesce_i`` input through the commit to a partial product of the
+       random gap (``f1_part_low_q``). The first build of the split choice
+       gave -803.1 ps by the timing report, in the 40-bit add of ``I + G`` in
+       F2, and missed by 15 ps by the estimate, in an order-stage compare of a
+       holding entry's due. The present figures come from one more attempt
+       that adds the low half of ``I + G`` and both outcomes of the upper half
+       in parallel, and takes each reverse order bit from the forward compare
+       and an equality test. With the one-cycle choice the best figures were
+       -1,481.5 ps and -512.3 ps, and its last build gave -2,786.6 ps and
+       -555.4 ps. The timing report moves between builds also in units a
+       change did not touch, because synthesis optimizes against the estimate.
    * - Builder and credit manager paths failed in the whole design
      - With the one-cycle choice the scheduler's descriptor valid and consume
        outputs had no register in front of them, so the builder's staged slot

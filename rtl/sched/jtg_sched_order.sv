@@ -107,7 +107,7 @@ module jtg_sched_order
       for (int second = first + 1; second < OrderItems; second++) begin
         if (first != ItemSuccessor && second != ItemSuccessor) begin
           ahead[first][second] = cycle_lt(due[first], due[second]);
-          ahead[second][first] = cycle_lt(due[second], due[first]);
+          ahead[second][first] = !ahead[first][second] && due[first] != due[second];
         end
       end
     end

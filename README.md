@@ -19,13 +19,13 @@ checked at the top level, and no data corruption or hang is known. Two
 targets are missed, and [doc/known_issues.rst](doc/known_issues.rst) lists
 them with their best figures:
 
-* The 384 MHz clock. The flow scheduler chooses among its queue heads in one
-  cycle, and misses by 1,481.5 ps at best for one port's scheduler, by 2,786.6 ps
-  in the current build (`make synth-unit UNIT=jtg_sched`). Every other unit meets the clock on its own by
-  the synthesis estimate. The block runs at 384 MHz only once the choice is
-  split over two cycles, as the design manual describes.
-* A clean layout of every unit. The scheduler's choice misses the slow corner
-  and its wheel leaves router DRC faults (`make pnr`). Every other unit is laid
+* The 384 MHz clock by the timing report. One port's flow scheduler, with its
+  choice split into order, select and commit stages, meets the clock by the
+  synthesis estimate (+33 ps) and misses by 840.9 ps by the timing report, in
+  the wheel's scan (`make synth-unit UNIT=jtg_sched`). Every other unit meets
+  the clock on its own by the synthesis estimate.
+* A clean layout of every unit. The scheduler's split choice is not laid out
+  yet, and its wheel leaves router DRC faults (`make pnr`). Every other unit is laid
   out with no fault and positive slack at both corners.
 
 The scheduler's list invariant is proved to a bound of 26 cycles only, at a
@@ -220,7 +220,7 @@ budgets of 30 % of the cycle each.
 
 | Unit | Cells | Macros | Area (um2) | Slack, timing report (ps) | Slack, estimate (ps) | Worst path of the timing report | Slack in the whole design, timing report (ps), by `make synth` | Measured by |
 |---|---|---|---|---|---|---|---|---|
-| `jtg_sched` | 320,180 | 154 | 84,200 | -2,786.6 | -555.4 | `run_cycle_q` through the one-cycle choice and the commit to the random gap's partial product `f1_part_high_q`, 71 cells (best build -1,481.5 ps and -512.3 ps, see the known issues) | -2,477.9 | `make synth-unit UNIT=jtg_sched` |
+| `jtg_sched` | 307,607 | 126 | 75,497 | -840.9 | 33 | `run_cycle_q` through the wheel's scan to a scan copy's `read_bank_q`, 25 cells (see the known issues) | -2,477.9, with the one-cycle choice | `make synth-unit UNIT=jtg_sched` |
 | `jtg_builder` | 9,337 | 0 | 1,420 | -93.3 | 3.9 | input `tx_corr_i` to the stamp sum `stamp_time_q`, 40 cells | -1,530.0 | `make synth-unit UNIT=jtg_builder` |
 | `jtg_verifier` | 12,277 | 0 | 1,832 | 454.6 | 75.3 | `in_cell_q` to `crc_q` | 331.2 | `make synth-unit UNIT=jtg_verifier` |
 | `jtg_timebase` | 3,744 | 0 | 691 | 315.3 | 458.8 | input `arm_i` to an event's `low_reached_q` | 107.2 | `make synth-unit UNIT=jtg_timebase` |
