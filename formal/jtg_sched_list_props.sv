@@ -164,8 +164,8 @@ module jtg_sched_list_props
     end
   end
 
-  `JTG_REQUIRE(ListCreditPredicted, !(state_q == RunLive && running_q) || chose_q ||
-                                    credit_ok_i == credit_next_q)
+  `JTG_REQUIRE(ListCreditPredicted,
+               !(state_q == RunLive && running_q) || chose_q || credit_ok_i == credit_next_q)
 
   // the tracked flow changes only while no run holds a cell
   logic [FlowBits-1:0] tracked_q;

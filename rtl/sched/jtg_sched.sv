@@ -9,34 +9,34 @@ module jtg_sched
     parameter int unsigned FLOWS_PER_PORT = DefaultFlowsPerPort,
     localparam int unsigned FlowBits = $clog2(FLOWS_PER_PORT)
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  time_word_t                     time_i,
-    input  time_events_t                   events_i,
-    input  logic                           init_done_i,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  time_word_t                       time_i,
+    input  time_events_t                     events_i,
+    input  logic                             init_done_i,
     // credit manager
-    input  logic         [NumChannels-1:0] credit_ok_i,
-    input  logic         [NumChannels-1:0] credit_next_ok_i,
-    input  logic                           quiesce_i,
-    output logic                           consume_valid_o,
-    output channel_t                       consume_channel_o,
-    output logic         [NumChannels-1:0] offer_o,
+    input  logic         [  NumChannels-1:0] credit_ok_i,
+    input  logic         [  NumChannels-1:0] credit_next_ok_i,
+    input  logic                             quiesce_i,
+    output logic                             consume_valid_o,
+    output channel_t                         consume_channel_o,
+    output logic         [  NumChannels-1:0] offer_o,
     // builder
-    output logic                           desc_valid_o,
-    output desc_commit_t                   desc_o,
-    output desc_store_t                    desc_store_o,
-    input  logic                           desc_ready_i,
-    input  logic                           accept_valid_i,
-    input  accept_info_t                   accept_i,
+    output logic                             desc_valid_o,
+    output desc_commit_t                     desc_o,
+    output desc_store_t                      desc_store_o,
+    input  logic                             desc_ready_i,
+    input  logic                             accept_valid_i,
+    input  accept_info_t                     accept_i,
     input  logic         [BeatCountBits-1:0] free_beats_i,
-    output cycle_t                         run_cycle_o,
-    output logic                           running_o,
-    output logic                           flushing_o,
-    output logic                           apply_busy_o,
-    output tx_event_t                      tx_event_o,
+    output cycle_t                           run_cycle_o,
+    output logic                             running_o,
+    output logic                             flushing_o,
+    output logic                             apply_busy_o,
+    output tx_event_t                        tx_event_o,
     // tables 1, 2 and 6
-    input  table_req_t                     table_req_i,
-    output table_rsp_t                     table_rsp_o
+    input  table_req_t                       table_req_i,
+    output table_rsp_t                       table_rsp_o
 );
 
   localparam int unsigned SweepCycles = (FLOWS_PER_PORT > NumProfiles) ? FLOWS_PER_PORT : NumProfiles;
@@ -433,38 +433,38 @@ module jtg_sched
     jtg_sched_queue #(
         .FLOWS_PER_PORT(FLOWS_PER_PORT)
     ) u_queue (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .clear_i          (clear),
-        .merge_i          (merge_valid[channel]),
-        .merge_head_i     (merge_head[channel]),
-        .merge_second_i   (merge_second[channel]),
-        .merge_tail_i     (merge_tail[channel]),
-        .merge_due_i      (merge_due),
-        .move_i           (move[channel]),
-        .move_flow_i      (move_flow[channel]),
-        .move_due_i       (move_due[channel]),
-        .pop_wheel_i      (pop_wheel[channel]),
-        .pop_late_i       (pop_late[channel]),
-        .refill_o         (refill[channel]),
-        .refill_flow_o    (refill_flow[channel]),
-        .refill_next_i    (refill_next),
-        .refill_due_i     (refill_due),
-        .wheel_valid_o    (wheel_valid[channel]),
-        .wheel_flow_o     (wheel_flow[channel]),
-        .wheel_due_o      (wheel_due[channel]),
-        .late_valid_o     (late_valid[channel]),
-        .late_flow_o      (late_flow[channel]),
-        .late_due_o       (late_due[channel]),
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .clear_i           (clear),
+        .merge_i           (merge_valid[channel]),
+        .merge_head_i      (merge_head[channel]),
+        .merge_second_i    (merge_second[channel]),
+        .merge_tail_i      (merge_tail[channel]),
+        .merge_due_i       (merge_due),
+        .move_i            (move[channel]),
+        .move_flow_i       (move_flow[channel]),
+        .move_due_i        (move_due[channel]),
+        .pop_wheel_i       (pop_wheel[channel]),
+        .pop_late_i        (pop_late[channel]),
+        .refill_o          (refill[channel]),
+        .refill_flow_o     (refill_flow[channel]),
+        .refill_next_i     (refill_next),
+        .refill_due_i      (refill_due),
+        .wheel_valid_o     (wheel_valid[channel]),
+        .wheel_flow_o      (wheel_flow[channel]),
+        .wheel_due_o       (wheel_due[channel]),
+        .late_valid_o      (late_valid[channel]),
+        .late_flow_o       (late_flow[channel]),
+        .late_due_o        (late_due[channel]),
         .wheel_second_due_o(wheel_second_due[channel]),
-        .wheel_two_o      (wheel_two[channel]),
-        .late_second_due_o(late_second_due[channel]),
-        .late_head_moved_o(late_moved[channel]),
-        .link_wheel_o     (link_write[WheelLink]),
-        .link_wheel_flow_o(link_flow[WheelLink]),
-        .link_wheel_next_o(link_next[WheelLink]),
-        .late_link_o      (late_link[channel]),
-        .late_tail_o      (late_tail[channel])
+        .wheel_two_o       (wheel_two[channel]),
+        .late_second_due_o (late_second_due[channel]),
+        .late_head_moved_o (late_moved[channel]),
+        .link_wheel_o      (link_write[WheelLink]),
+        .link_wheel_flow_o (link_flow[WheelLink]),
+        .link_wheel_next_o (link_next[WheelLink]),
+        .late_link_o       (late_link[channel]),
+        .late_tail_o       (late_tail[channel])
     );
   end
 
@@ -622,7 +622,7 @@ module jtg_sched
   assign consume_valid_o   = commit && !stale;
   assign consume_channel_o = sel_channel;
 
-  assign desc_o = '{flow : FlowBase | 16'(sel_flow), channel: sel_channel, due: sel_due};
+  assign desc_o            = '{flow : FlowBase | 16'(sel_flow), channel: sel_channel, due: sel_due};
 
   // cell store, written at the end of F1 and read for the committed cell
   cell_info_t store_data;
@@ -662,9 +662,10 @@ module jtg_sched
 
   // the popped cell is the selected one
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_pop
-    `JTG_ASSERT(PopWheelSelected, pop_wheel[channel] |-> wheel_valid[channel] &&
-                wheel_flow[channel] == sel_flow)
-    `JTG_ASSERT(PopLateSelected, pop_late[channel] |-> late_valid[channel] ?
+    `JTG_ASSERT(PopWheelSelected,
+                pop_wheel[channel] |-> wheel_valid[channel] && wheel_flow[channel] == sel_flow)
+    `JTG_ASSERT(PopLateSelected,
+                pop_late[channel] |-> late_valid[channel] ?
                 late_flow[channel] == sel_flow : move[channel] && move_flow[channel] == sel_flow)
   end
 

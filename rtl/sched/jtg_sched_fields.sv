@@ -7,38 +7,38 @@ module jtg_sched_fields
     parameter int unsigned FLOWS_PER_PORT = 512,
     localparam int unsigned FlowBits = $clog2(FLOWS_PER_PORT)
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           sweep_i,
-    input  logic         [   FlowBits-1:0] sweep_flow_i,
-    input  cycle_t                         run_cycle_i,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             sweep_i,
+    input  logic         [     FlowBits-1:0] sweep_flow_i,
+    input  cycle_t                           run_cycle_i,
     input  logic         [BeatCountBits-1:0] free_beats_i,
     // formation slot of this cycle, the committed cell's due
-    input  logic         [   FlowBits-1:0] flow_i,
-    input  form_mode_e                     mode_i,
-    input  cycle_t                         commit_due_i,
-    input  logic         [           31:0] start_seed_i,
-    input  channel_t                       start_channel_i,
+    input  logic         [     FlowBits-1:0] flow_i,
+    input  form_mode_e                       mode_i,
+    input  cycle_t                           commit_due_i,
+    input  logic         [             31:0] start_seed_i,
+    input  channel_t                         start_channel_i,
     // flow write performed in this cycle
-    input  logic                           table_write_i,
-    input  logic         [   FlowBits-1:0] table_flow_i,
-    input  logic         [           31:0] table_seed_i,
-    input  channel_t                       table_channel_i,
-    input  logic         [ProfileBits-1:0] table_profile_i,
+    input  logic                             table_write_i,
+    input  logic         [     FlowBits-1:0] table_flow_i,
+    input  logic         [             31:0] table_seed_i,
+    input  channel_t                         table_channel_i,
+    input  logic         [  ProfileBits-1:0] table_profile_i,
     // fields of the cell formed in F1
-    input  logic                           write_i,
-    input  logic         [   FlowBits-1:0] write_flow_i,
-    input  form_fields_t                   write_fields_i,
+    input  logic                             write_i,
+    input  logic         [     FlowBits-1:0] write_flow_i,
+    input  form_fields_t                     write_fields_i,
     // fields of the formation slot's flow
-    input  logic         [ GapIntBits-1:0] spread_i,
-    output delta_t                         delta_o,
-    output logic                           paced_o,
-    output cycle_t                         paced_due_o,
-    output cycle_t                         due_o,
-    output channel_t                       channel_o,
-    output logic         [ProfileBits-1:0] profile_o,
-    output spread_part_t                   part_low_o,
-    output spread_part_t                   part_high_o
+    input  logic         [   GapIntBits-1:0] spread_i,
+    output delta_t                           delta_o,
+    output logic                             paced_o,
+    output cycle_t                           paced_due_o,
+    output cycle_t                           due_o,
+    output channel_t                         channel_o,
+    output logic         [  ProfileBits-1:0] profile_o,
+    output spread_part_t                     part_low_o,
+    output spread_part_t                     part_high_o
 );
 
   // per-flow formation fields in flops, read with the committed flow
@@ -100,7 +100,7 @@ module jtg_sched_fields
   assign paced_o = paced;
 
   // two 8x16 partial products of the random spread
-  assign part_low_o  = half * spread_i[7:0];
+  assign part_low_o = half * spread_i[7:0];
   assign part_high_o = half * spread_i[15:8];
 
   // a flow write takes the restarted xorshift half and the new channel

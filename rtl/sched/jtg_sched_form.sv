@@ -417,9 +417,9 @@ module jtg_sched_form
   assign forming_channel_o = f1_channel_q;
   assign forming_due_o     = f1_due;
 
-  assign store_write_o = f1_valid_q && !flush_i;
-  assign store_flow_o  = f1_flow_q;
-  assign store_info_o  = f1_info;
+  assign store_write_o     = f1_valid_q && !flush_i;
+  assign store_flow_o      = f1_flow_q;
+  assign store_info_o      = f1_info;
 
   // formation fields of the new cell, unless a table write to the flow takes them
   always_comb begin

@@ -7,24 +7,24 @@ module jtg_sched_hold
     parameter int unsigned FLOWS_PER_PORT = 512,
     localparam int unsigned FlowBits = $clog2(FLOWS_PER_PORT)
 ) (
-    input  logic                                              clk_i,
-    input  logic                                              rst_ni,
-    input  logic                                              clear_i,
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic                                               clear_i,
     // cell placed into the holding set this cycle
-    input  logic                                              place_i,
-    input  logic      [      FlowBits-1:0]                    place_flow_i,
-    input  channel_t                                          place_channel_i,
-    input  cycle_t                                            place_due_i,
+    input  logic                                               place_i,
+    input  logic      [      FlowBits-1:0]                     place_flow_i,
+    input  channel_t                                           place_channel_i,
+    input  cycle_t                                             place_due_i,
     // movers of this cycle, the entries and the cell placed now
-    input  hold_set_t                                         move_i,
+    input  hold_set_t                                          move_i,
     // entries
-    output logic      [HoldingEntries-1:0]                    valid_o,
-    output logic      [HoldingEntries-1:0][     FlowBits-1:0] flow_o,
-    output channel_t  [HoldingEntries-1:0]                    channel_o,
-    output cycle_t    [HoldingEntries-1:0]                    due_o,
+    output logic      [HoldingEntries-1:0]                     valid_o,
+    output logic      [HoldingEntries-1:0][      FlowBits-1:0] flow_o,
+    output channel_t  [HoldingEntries-1:0]                     channel_o,
+    output cycle_t    [HoldingEntries-1:0]                     due_o,
     // entry placed before each other entry, and entries taken in the last cycle
     output logic      [HoldingEntries-1:0][HoldingEntries-1:0] older_o,
-    output logic      [HoldingEntries-1:0]                    fresh_o
+    output logic      [HoldingEntries-1:0]                     fresh_o
 );
 
   logic [HoldingEntries-1:0] valid_q;

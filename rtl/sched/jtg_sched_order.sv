@@ -4,37 +4,37 @@ module jtg_sched_order
   import jtg_pkg::*;
   import jtg_sched_pkg::*;
 (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  logic                                         start_i,
-    input  cycle_t                                       start_cycle_i,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           start_i,
+    input  cycle_t                         start_cycle_i,
     // queue registers and the merge of this cycle
-    input  logic      [NumChannels-1:0]                  wheel_valid_i,
-    input  cycle_t    [NumChannels-1:0]                  wheel_due_i,
-    input  cycle_t    [NumChannels-1:0]                  wheel_second_due_i,
-    input  logic      [NumChannels-1:0]                  wheel_two_i,
-    input  cycle_t                                       merge_due_i,
-    input  cycle_t    [NumChannels-1:0]                  late_due_i,
-    input  cycle_t    [NumChannels-1:0]                  late_second_due_i,
+    input  logic      [   NumChannels-1:0] wheel_valid_i,
+    input  cycle_t    [   NumChannels-1:0] wheel_due_i,
+    input  cycle_t    [   NumChannels-1:0] wheel_second_due_i,
+    input  logic      [   NumChannels-1:0] wheel_two_i,
+    input  cycle_t                         merge_due_i,
+    input  cycle_t    [   NumChannels-1:0] late_due_i,
+    input  cycle_t    [   NumChannels-1:0] late_second_due_i,
     // pops of the commit of this cycle
-    input  logic      [NumChannels-1:0]                  pop_wheel_i,
-    input  logic      [NumChannels-1:0]                  pop_late_i,
+    input  logic      [   NumChannels-1:0] pop_wheel_i,
+    input  logic      [   NumChannels-1:0] pop_late_i,
     // holding entries, the cell placed now and the cell in F1
-    input  cycle_t    [HoldingEntries-1:0]               hold_due_i,
-    input  cycle_t                                       placed_due_i,
-    input  cycle_t                                       forming_due_i,
+    input  cycle_t    [HoldingEntries-1:0] hold_due_i,
+    input  cycle_t                         placed_due_i,
+    input  cycle_t                         forming_due_i,
     // cell that the formation slot of this cycle places two cycles later
-    input  logic                                         commit_i,
-    input  cycle_t                                       commit_due_i,
-    input  delta_t                                       successor_delta_i,
-    input  logic                                         successor_paced_i,
-    input  cycle_t                                       paced_due_i,
-    input  cycle_t                                       enable_cycle_i,
-    input  logic      [                17:0]             enable_offset_i,
+    input  logic                           commit_i,
+    input  cycle_t                         commit_due_i,
+    input  delta_t                         successor_delta_i,
+    input  logic                           successor_paced_i,
+    input  cycle_t                         paced_due_i,
+    input  cycle_t                         enable_cycle_i,
+    input  logic      [              17:0] enable_offset_i,
     // order of every pair and eligibility, registered
-    output item_set_t [  OrderItems-1:0]                 before_o,
-    output item_set_t                                    eligible_now_o,
-    output item_set_t                                    eligible_next_o
+    output item_set_t [    OrderItems-1:0] before_o,
+    output item_set_t                      eligible_now_o,
+    output item_set_t                      eligible_next_o
 );
 
   // run cycle plus three and plus four, kept in step with the run cycle
@@ -80,7 +80,7 @@ module jtg_sched_order
   // can be eligible only at due now + 4, so it is compared as that value.
   cycle_t successor_base;
   cycle_t successor_step;
-  logic successor_paced;
+  logic   successor_paced;
 
   assign successor_paced = commit_i && successor_paced_i;
 
@@ -122,7 +122,7 @@ module jtg_sched_order
       eligible_now[item]  = cycle_le(due[item], horizon_now_q);
       eligible_next[item] = cycle_le(due[item], horizon_next_q);
     end
-    eligible_now[ItemSuccessor] = 1'b0;
+    eligible_now[ItemSuccessor]   = 1'b0;
     eligible_now[ItemReplacement] = 1'b0;
     if (successor_paced) begin
       eligible_next[ItemSuccessor] = cycle_le(paced_due_i, horizon_next_q);

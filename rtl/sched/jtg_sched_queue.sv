@@ -7,45 +7,45 @@ module jtg_sched_queue
     parameter int unsigned FLOWS_PER_PORT = 512,
     localparam int unsigned FlowBits = $clog2(FLOWS_PER_PORT)
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      clear_i,
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  clear_i,
     // slot list from the scanner
-    input  logic                      merge_i,
-    input  logic       [FlowBits-1:0] merge_head_i,
-    input  logic       [FlowBits-1:0] merge_second_i,
-    input  logic       [FlowBits-1:0] merge_tail_i,
-    input  cycle_t                    merge_due_i,
+    input  logic                  merge_i,
+    input  logic   [FlowBits-1:0] merge_head_i,
+    input  logic   [FlowBits-1:0] merge_second_i,
+    input  logic   [FlowBits-1:0] merge_tail_i,
+    input  cycle_t                merge_due_i,
     // holding set cell moving to the late queue
-    input  logic                      move_i,
-    input  logic       [FlowBits-1:0] move_flow_i,
-    input  cycle_t                    move_due_i,
+    input  logic                  move_i,
+    input  logic   [FlowBits-1:0] move_flow_i,
+    input  cycle_t                move_due_i,
     // heads taken by the choice
-    input  logic                      pop_wheel_i,
-    input  logic                      pop_late_i,
+    input  logic                  pop_wheel_i,
+    input  logic                  pop_late_i,
     // refill of the second, next pointer in the pop cycle and due one cycle later
-    output logic                      refill_o,
-    output logic       [FlowBits-1:0] refill_flow_o,
-    input  logic       [FlowBits-1:0] refill_next_i,
-    input  cycle_t                    refill_due_i,
+    output logic                  refill_o,
+    output logic   [FlowBits-1:0] refill_flow_o,
+    input  logic   [FlowBits-1:0] refill_next_i,
+    input  cycle_t                refill_due_i,
     // heads
-    output logic                      wheel_valid_o,
-    output logic       [FlowBits-1:0] wheel_flow_o,
-    output cycle_t                    wheel_due_o,
-    output logic                      late_valid_o,
-    output logic       [FlowBits-1:0] late_flow_o,
-    output cycle_t                    late_due_o,
+    output logic                  wheel_valid_o,
+    output logic   [FlowBits-1:0] wheel_flow_o,
+    output cycle_t                wheel_due_o,
+    output logic                  late_valid_o,
+    output logic   [FlowBits-1:0] late_flow_o,
+    output cycle_t                late_due_o,
     // seconds for the order stage, and a late head that the move of this cycle brings
-    output cycle_t                    wheel_second_due_o,
-    output logic                      wheel_two_o,
-    output cycle_t                    late_second_due_o,
-    output logic                      late_head_moved_o,
+    output cycle_t                wheel_second_due_o,
+    output logic                  wheel_two_o,
+    output cycle_t                late_second_due_o,
+    output logic                  late_head_moved_o,
     // next pointer writes, the late ones made by holding entry
-    output logic                      link_wheel_o,
-    output logic       [FlowBits-1:0] link_wheel_flow_o,
-    output logic       [FlowBits-1:0] link_wheel_next_o,
-    output logic                      late_link_o,
-    output logic       [FlowBits-1:0] late_tail_o
+    output logic                  link_wheel_o,
+    output logic   [FlowBits-1:0] link_wheel_flow_o,
+    output logic   [FlowBits-1:0] link_wheel_next_o,
+    output logic                  late_link_o,
+    output logic   [FlowBits-1:0] late_tail_o
 );
 
   typedef struct packed {
@@ -105,14 +105,14 @@ module jtg_sched_queue
   queue_t wheel_now;
   queue_t late_now;
 
-  assign wheel_now     = load_second(wheel_q, refill_next_q, refill_due_i);
-  assign late_now      = load_second(late_q, refill_next_q, refill_due_i);
-  assign wheel_valid_o = wheel_now.head.valid;
-  assign wheel_flow_o  = wheel_now.head.flow;
-  assign wheel_due_o   = wheel_now.head.due;
-  assign late_valid_o  = late_now.head.valid;
-  assign late_flow_o   = late_now.head.flow;
-  assign late_due_o    = late_now.head.due;
+  assign wheel_now          = load_second(wheel_q, refill_next_q, refill_due_i);
+  assign late_now           = load_second(late_q, refill_next_q, refill_due_i);
+  assign wheel_valid_o      = wheel_now.head.valid;
+  assign wheel_flow_o       = wheel_now.head.flow;
+  assign wheel_due_o        = wheel_now.head.due;
+  assign late_valid_o       = late_now.head.valid;
+  assign late_flow_o        = late_now.head.flow;
+  assign late_due_o         = late_now.head.due;
 
   assign wheel_second_due_o = wheel_q.second.due;
   assign wheel_two_o        = wheel_q.size == QueueTwo || wheel_q.size == QueueMore;

@@ -7,56 +7,56 @@ module jtg_sched_select
     parameter int unsigned FLOWS_PER_PORT = 512,
     localparam int unsigned FlowBits = $clog2(FLOWS_PER_PORT)
 ) (
-    input  logic                                                clk_i,
-    input  logic                                                rst_ni,
-    input  logic                                                clear_i,
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic                                               clear_i,
     // order stage of the last cycle
-    input  item_set_t     [    OrderItems-1:0]                  before_i,
-    input  item_set_t                                           eligible_now_i,
-    input  item_set_t                                           eligible_next_i,
+    input  item_set_t [    OrderItems-1:0]                     before_i,
+    input  item_set_t                                          eligible_now_i,
+    input  item_set_t                                          eligible_next_i,
     // queue heads
-    input  logic          [   NumChannels-1:0]                  wheel_valid_i,
-    input  logic          [   NumChannels-1:0][   FlowBits-1:0] wheel_flow_i,
-    input  cycle_t        [   NumChannels-1:0]                  wheel_due_i,
-    input  logic          [   NumChannels-1:0]                  late_valid_i,
-    input  logic          [   NumChannels-1:0][   FlowBits-1:0] late_flow_i,
-    input  cycle_t        [   NumChannels-1:0]                  late_due_i,
+    input  logic      [   NumChannels-1:0]                     wheel_valid_i,
+    input  logic      [   NumChannels-1:0][      FlowBits-1:0] wheel_flow_i,
+    input  cycle_t    [   NumChannels-1:0]                     wheel_due_i,
+    input  logic      [   NumChannels-1:0]                     late_valid_i,
+    input  logic      [   NumChannels-1:0][      FlowBits-1:0] late_flow_i,
+    input  cycle_t    [   NumChannels-1:0]                     late_due_i,
     // late heads of the next cycle that a move of this cycle brings
-    input  logic          [   NumChannels-1:0]                  late_moved_i,
+    input  logic      [   NumChannels-1:0]                     late_moved_i,
     // holding entries
-    input  logic          [HoldingEntries-1:0]                  hold_valid_i,
-    input  logic          [HoldingEntries-1:0][   FlowBits-1:0] hold_flow_i,
-    input  channel_t      [HoldingEntries-1:0]                  hold_channel_i,
-    input  cycle_t        [HoldingEntries-1:0]                  hold_due_i,
-    input  logic          [HoldingEntries-1:0][HoldingEntries-1:0] hold_older_i,
-    input  logic          [HoldingEntries-1:0]                  hold_fresh_i,
+    input  logic      [HoldingEntries-1:0]                     hold_valid_i,
+    input  logic      [HoldingEntries-1:0][      FlowBits-1:0] hold_flow_i,
+    input  channel_t  [HoldingEntries-1:0]                     hold_channel_i,
+    input  cycle_t    [HoldingEntries-1:0]                     hold_due_i,
+    input  logic      [HoldingEntries-1:0][HoldingEntries-1:0] hold_older_i,
+    input  logic      [HoldingEntries-1:0]                     hold_fresh_i,
     // cell placed now and the cell in F1, placed in the next cycle
-    input  logic                                                placed_i,
-    input  logic          [      FlowBits-1:0]                  placed_flow_i,
-    input  channel_t                                            placed_channel_i,
-    input  cycle_t                                              placed_due_i,
-    input  logic                                                forming_i,
-    input  logic                                                forming_drop_i,
-    input  logic          [      FlowBits-1:0]                  forming_flow_i,
-    input  channel_t                                            forming_channel_i,
-    input  cycle_t                                              forming_due_i,
+    input  logic                                               placed_i,
+    input  logic      [      FlowBits-1:0]                     placed_flow_i,
+    input  channel_t                                           placed_channel_i,
+    input  cycle_t                                             placed_due_i,
+    input  logic                                               forming_i,
+    input  logic                                               forming_drop_i,
+    input  logic      [      FlowBits-1:0]                     forming_flow_i,
+    input  channel_t                                           forming_channel_i,
+    input  cycle_t                                             forming_due_i,
     // credit of the next cycle
-    input  logic          [   NumChannels-1:0]                  credit_next_ok_i,
-    output logic          [   NumChannels-1:0]                  offer_o,
+    input  logic      [   NumChannels-1:0]                     credit_next_ok_i,
+    output logic      [   NumChannels-1:0]                     offer_o,
     // movers of this cycle, by channel and by holding item
-    output logic          [   NumChannels-1:0]                  move_o,
-    output logic          [   NumChannels-1:0][   FlowBits-1:0] move_flow_o,
-    output cycle_t        [   NumChannels-1:0]                  move_due_o,
-    output hold_set_t                                           move_item_o,
-    output logic          [     HoldItems-1:0][   FlowBits-1:0] item_flow_o,
-    output channel_t      [     HoldItems-1:0]                  item_channel_o,
+    output logic      [   NumChannels-1:0]                     move_o,
+    output logic      [   NumChannels-1:0][      FlowBits-1:0] move_flow_o,
+    output cycle_t    [   NumChannels-1:0]                     move_due_o,
+    output hold_set_t                                          move_item_o,
+    output logic      [     HoldItems-1:0][      FlowBits-1:0] item_flow_o,
+    output channel_t  [     HoldItems-1:0]                     item_channel_o,
     // selection for the commit of the next cycle
-    output logic                                                sel_valid_o,
-    output channel_t                                            sel_channel_o,
-    output logic          [      FlowBits-1:0]                  sel_flow_o,
-    output cycle_t                                              sel_due_o,
-    output logic          [   NumChannels-1:0]                  sel_wheel_o,
-    output logic          [   NumChannels-1:0]                  sel_late_o
+    output logic                                               sel_valid_o,
+    output channel_t                                           sel_channel_o,
+    output logic      [      FlowBits-1:0]                     sel_flow_o,
+    output cycle_t                                             sel_due_o,
+    output logic      [   NumChannels-1:0]                     sel_wheel_o,
+    output logic      [   NumChannels-1:0]                     sel_late_o
 );
 
   typedef logic [ViewItems-1:0] view_set_t;
@@ -150,7 +150,9 @@ module jtg_sched_select
       for (int other = 0; other < HoldItems; other++) begin
         if (other != index && eligible_now[ViewHold+other] &&
             channel_of[ViewHold+other] == channel_of[ViewHold+index] &&
-            !precedes(ViewHold + index, ViewHold + other, ahead, hold_older_i)) begin
+            !precedes(
+                ViewHold + index, ViewHold + other, ahead, hold_older_i
+            )) begin
           mover[index] = 1'b0;
         end
       end
@@ -185,7 +187,9 @@ module jtg_sched_select
       for (int other = 0; other < NextItems; other++) begin
         if (other != index && eligible_next[ViewHold+other] &&
             channel_of[ViewHold+other] == channel_of[ViewHold+index] &&
-            !precedes(ViewHold + index, ViewHold + other, ahead, hold_older_i)) begin
+            !precedes(
+                ViewHold + index, ViewHold + other, ahead, hold_older_i
+            )) begin
           next_mover[index] = 1'b0;
         end
       end
@@ -221,7 +225,7 @@ module jtg_sched_select
       end else begin
         late_pick[channel] = next_moving;
       end
-      late_ok[channel] = late_pick[channel] != '0;
+      late_ok[channel]  = late_pick[channel] != '0;
       wheel_ok[channel] = eligible_next[ViewWheel+channel];
       for (int item = 0; item < ViewItems; item++) begin
         late_first[channel][item] = ahead[item][ViewWheel+channel];
@@ -230,8 +234,7 @@ module jtg_sched_select
       take_late[channel] = late_ok[channel] && (!wheel_ok[channel] || late_first[channel] != '0);
       offer_ok[channel] = wheel_ok[channel] || late_ok[channel];
       pick[channel] = take_late[channel] ? late_pick[channel] : view_set_t'(1) << (ViewWheel + channel);
-      offer_o[channel] = eligible_now[ViewWheel+channel] || late_valid_i[channel] ||
-          moving != '0;
+      offer_o[channel] = eligible_now[ViewWheel+channel] || late_valid_i[channel] || moving != '0;
     end
   end
 
@@ -251,8 +254,7 @@ module jtg_sched_select
     for (int channel = 0; channel < NumChannels; channel++) begin
       winner[channel] = candidate[channel];
       for (int other = 0; other < NumChannels; other++) begin
-        if (other < channel && candidate[other] &&
-            !(|(offer_before[channel] & pick[other]))) begin
+        if (other < channel && candidate[other] && !(|(offer_before[channel] & pick[other]))) begin
           winner[channel] = 1'b0;
         end
         if (other > channel && candidate[other] && |(offer_before[other] & pick[channel])) begin
