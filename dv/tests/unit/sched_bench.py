@@ -586,7 +586,6 @@ class Bench:
             return
         chosen, *want = self.store_expected
         self.store_expected = None
-        self.checks = collections.defaultdict(list)
         if chosen != c - 1:
             return
         dut = self.dut
