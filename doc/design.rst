@@ -9,33 +9,26 @@ differ.
 Flow scheduler
 --------------
 
-This section is the reviewed pipeline that the scheduler is being rebuilt to.
-The RTL has its six-entry holding set, its due compares by the sign of the
-difference, its sequence give-back at run stop, the registered queue heads and
-the split formation. Every wheel queue and late queue keeps its head and second
-in flops with its size class, the second is refilled through one due store per
-port, the fine slot word carries each list's second, and the late-queue links
-are written by holding entry. The formation reads its flop arrays with the
-committed flow in the commit cycle, forms the successor's due ``D_{j+1}`` there
-and registers it, and makes the two partial products of the random gap. Stages
-F1 and F2 are as in the Formation table, except that ``I_{j+2} = I + G`` is
-added in F2 from the registered gap, ahead of the ideal RAM write, so that F1
-holds only the gap and delta adds, and an enabled flow's ``I_0`` is added in its
-formation slot rather than in ``w``. The enable bit sits beside the stale and
-linked bits, and both the stale and the enable bit of the commit are forwarded
-from a flow write in that cycle. The formation gives the successor's delta,
-paced flag and paced due as outputs for the order stage, and the cell-store
-write at the end of F1. The paced due is still formed from the builder's
-planned first-beat cycle, not from ``free_beats_o``. The credit manager's
-``credit_next_ok`` and the builder's two-part descriptor and ``free_beats_o``
-are built as described below, and a register stage in the top delays today's
-tag, length and sequence by one cycle until the scheduler reads its cell store
-after the commit.
-
-The split choice and the single cell store are not built. Each channel still
-keeps a store of tag, length and sequence, read when a cell becomes a queue
-head, and the choice among the heads is made in one cycle, which is the path
-that misses the clock (see the known issues).
+The scheduler is built to the reviewed pipeline of this section. Every wheel
+queue and late queue keeps its head and second in flops with its size class,
+the second is refilled through one due store per port, the fine slot word
+carries each list's second, and the late-queue links are written by holding
+entry. The choice runs in the order stage (``jtg_sched_order``), the select
+stage (``jtg_sched_select``) and the commit stage in the scheduler's top, and
+the holding set keeps its entries in ``jtg_sched_hold``. The formation reads
+its flop arrays (``jtg_sched_fields``) with the registered selection in the
+commit cycle, forms the successor's due ``D_{j+1}`` there and registers it, and
+makes the two partial products of the random gap. Stages F1 and F2 are as in
+the Formation table,
+except that ``I_{j+2} = I + G`` is added in F2 from the registered gap, ahead of
+the ideal RAM write, so that F1 holds only the gap and delta adds, and an
+enabled flow's ``I_0`` is added in its formation slot rather than in ``w``. The
+enable bit sits beside the stale and linked bits, and both the stale and the
+enable bit of the commit are forwarded from a flow write in that cycle. The
+port's single cell store is written at the end of F1 and read for the
+committed cell, and the queues carry dues only. The paced due is formed from
+the builder's ``free_beats_o``, and the credit manager's ``credit_next_ok``
+feeds the select stage.
 
 Every port has its own scheduler. It holds the port's wheel (coarse and fine
 slots), a wheel queue and a late queue for each of the eight channels, the
@@ -237,7 +230,8 @@ compressor on ``D_j``, ``delta_j`` and the negated other due followed by the car
 chain. Equality with a sum is found from the compressor outputs without a carry.
 A credit-paced successor is due ``c + m`` with ``m >= 4`` (see Formation). Only
 ``m = 4`` can make it eligible two cycles later, so its compares use the register
-``now + 4`` and its eligibility bit is ``m = 4``.
+``now + 4`` and its eligibility bit is ``m = 4``. The successor and the
+replacement never exist together, so that one pair is not compared.
 
 Eligibility is registered twice per item, ``due <= t + 3`` (eligible in ``t + 1``)
 and ``due <= t + 4`` (eligible in ``t + 2``), against the registers ``now + 3`` and
@@ -254,9 +248,11 @@ chooses in cycle ``c``, if a choice happens then. It uses only the order bits
 registered in ``s - 1``, the queue and holding registers of ``s`` and the
 predicted credit flags.
 
-1. Holding movers of ``s`` come from the holding unit, which computes them in
-   every cycle from the same registered bits (eligible entry of the channel with
-   no eligible earlier entry of that channel).
+1. Holding movers of ``s`` are computed in every cycle from the same registered
+   bits (eligible entry of the channel with no eligible earlier entry of that
+   channel). The select stage computes them and hands them to the holding unit,
+   which keeps the entries, their age bits and the flag of an entry placed in
+   ``s - 1``.
 2. The late head of cycle ``c`` for each channel is the late-queue head of ``s``
    if the queue is not empty, else the channel's mover of ``s`` if there is one,
    else the entry that moves in ``c``: the eligible-in-``c`` entry of that
@@ -326,8 +322,9 @@ in that cycle, and launches the cell if the due test (made in ``c`` on the
 registered due) and the port allow. Otherwise it keeps the fields in the staged
 slot. The first-payload trailer term is computed one cycle later from the seed
 register. The builder gives ``free_beats_o``, the registered number of beats the
-port still has to present from the present cycle on (0 to 8), which replaces
-``planned_free_o`` once the scheduler forms paced dues from it. A cell waiting in
+port still has to present from the present cycle on (0 to 8), from which the
+scheduler forms paced dues. ``planned_free_o`` is kept for the builder's unit
+test only. A cell waiting in
 the staged slot is not counted, because no commit takes place while the slot is
 full.
 

@@ -13,35 +13,32 @@ Timing and area
 
    * - Issue
      - Reason or figure
-   * - 384 MHz is not met by the flow scheduler
-     - Best figure -1,481.5 ps by the timing report and -512.3 ps by the
-       estimate, with 317,634 cells, for one port's scheduler alone (``make
-       synth-unit UNIT=jtg_sched``). The worst path runs from the run cycle
-       register through the eligibility compares of the queue heads and the
-       one-cycle choice to the formation's collision flag, and the estimate's
-       worst path ends at the unregistered consume output. Of the pipelined
-       scheduler of the design manual, the registered queue heads and the
-       split formation are built. The choice split over two cycles (order,
-       select and commit stages with registered outputs) and the single cell
-       store per port are not. Three attempts were made: a flattened choice
-       compare (-2,077.5 ps), the split formation (-1,534.3 ps) and the
-       registered queue heads on top of it (-1,481.5 ps). The current build,
-       with the run start, burst position and flow write fixes, gives
-       -2,786.6 ps by the timing report and -555.4 ps by the estimate (320,180
-       cells), from the run cycle register through the choice and the commit
-       into the random gap's partial products, 71 cells. The fixes added one
-       flow compare to the commit, and the estimate moved by 43 ps against the
-       best build. The timing report moves far more between builds, also in
-       units the fixes did not touch (the wheel from -519.9 ps to -1,568.6 ps),
-       because with the clock out of reach synthesis aims at a relaxed period
-       and its netlist shifts with small changes.
-   * - Builder and credit manager paths fail in the whole design
-     - The scheduler's descriptor valid and consume outputs come from its
-       one-cycle choice without a register, so the builder's staged slot and
-       the credit counters miss with them (worst -1,530.0 ps and -1,706.8 ps,
-       ``make synth``), and so does the top's descriptor register
-       (``desc_store_q``, -976.9 ps). Alone, both units meet by the estimate. The split
-       choice registers these outputs and is not built.
+   * - 384 MHz is not met by the flow scheduler by the timing report
+     - One port's scheduler alone (``make synth-unit UNIT=jtg_sched``, 307,607
+       cells) meets the clock by the estimate with 33 ps to spare and misses
+       by -840.9 ps by the timing report. The timing report's worst path runs
+       from the run cycle register through 25 cells of the wheel's scan to the
+       read bank select of a scan copy (``read_bank_q``), which the split
+       choice did not change. The estimate's latest path runs from the
+       ``quiesce_i`` input through the commit to a partial product of the
+       random gap (``f1_part_low_q``). The first build of the split choice
+       gave -803.1 ps by the timing report, in the 40-bit add of ``I + G`` in
+       F2, and missed by 15 ps by the estimate, in an order-stage compare of a
+       holding entry's due. The present figures come from one more attempt
+       that adds the low half of ``I + G`` and both outcomes of the upper half
+       in parallel, and takes each reverse order bit from the forward compare
+       and an equality test. With the one-cycle choice the best figures were
+       -1,481.5 ps and -512.3 ps, and its last build gave -2,786.6 ps and
+       -555.4 ps. The timing report moves between builds also in units a
+       change did not touch, because synthesis optimizes against the estimate.
+   * - Builder and credit manager paths failed in the whole design
+     - With the one-cycle choice the scheduler's descriptor valid and consume
+       outputs had no register in front of them, so the builder's staged slot
+       and the credit counters missed with them (worst -1,530.0 ps and
+       -1,706.8 ps, ``make synth``). The commit stage now drives them from the
+       registered selection through the stale bit's read, and the top's
+       descriptor register that missed with them is gone. The whole design
+       has not been synthesized again since.
    * - Builder stamp sum misses by the timing report at the unit's ports
      - ``make synth-unit UNIT=jtg_builder`` gives -93.3 ps from ``tx_corr_i``
        to ``stamp_time_q`` (+3.9 ps by the estimate) under the chip's 30 %
@@ -52,13 +49,10 @@ Timing and area
        ``bank_full_q``) and -15.8 ps in the statistics (histogram bin to the
        live count), under the longer period that the scheduler's miss makes
        the synthesis tool aim at. Alone all three meet (``make synth-unit``).
-   * - Scheduler storage is large
-     - Each channel keeps its own store of tag, length and sequence (8 x
-       ``FLOWS_PER_PORT`` x 57 bits a port, beside one due store of
-       ``FLOWS_PER_PORT`` x 48 bits) because today's one-cycle choice hands the
-       builder the fields of any channel head at once. The next pointers are
-       flip-flops with 19 write ports. The single cell store per port of the
-       design manual needs the split choice and is not built.
+   * - Scheduler next pointers are flip-flops
+     - The next pointers of a port are flip-flops with 19 write ports
+       (``FLOWS_PER_PORT`` x 9 bits), because the wheel, the merges and the
+       late-queue moves all link cells in one cycle.
    * - The block is laid out unit by unit
      - The smallest configuration synthesizes to 699,386 cells on the RTL of
        34c9e3b (``make netlist-test``), far past the 40,000 cells of one
@@ -152,13 +146,6 @@ Verification
        simulator runs every set, among them the eight-port sets of
        ``test_top_rx_misdelivery`` and ``test_top_rx_snapshot`` and the
        512-flow set of ``test_top_reset``.
-   * - Review rows P4, P9, P10 and P11 are tested at the ports only
-     - They concern the registered queue heads and the split choice, which are
-       not built yet. ``test_top_sched_hazards`` puts the emission rule into
-       each case and passes on today's scheduler. It counts the cases in the
-       terms of the specification (a later cell of the channel falling due
-       within two cycles of a wheel-queue pop), so it cannot show that a merge
-       of the new scheduler's wheel falls in the same cycle.
    * - The cycle in which the run start places a first cell enabled during the
        start is not checked
      - ``test_top_start_writes`` makes such a

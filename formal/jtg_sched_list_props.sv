@@ -11,8 +11,9 @@ module jtg_sched_list_props
     input logic                                          rst_ni,
     input table_req_t                                    table_req_i,
     input table_rsp_t                                    table_rsp_o,
-    input cycle_t                                        planned_free_i,
+    input logic       [ BeatCountBits-1:0]               free_beats_i,
     input logic       [   NumChannels-1:0]               credit_ok_i,
+    input logic       [   NumChannels-1:0]               credit_next_ok_i,
     input logic                                          quiesce_i,
     input logic                                          desc_ready_i,
     input run_state_e                                    state_q,
@@ -30,7 +31,7 @@ module jtg_sched_list_props
     input logic                                          place,
     input logic       [      FlowBits-1:0]               place_flow,
     input channel_t                                      place_channel,
-    input cell_word_t                                    place_word,
+    input cycle_t                                        place_due,
     input logic                                          place_hold,
     // wheel
     input logic                                          place_fine,
@@ -50,10 +51,10 @@ module jtg_sched_list_props
     // queues, holding set and choice
     input logic       [   NumChannels-1:0]               wheel_valid,
     input logic       [   NumChannels-1:0][FlowBits-1:0] wheel_flow,
-    input cell_word_t [   NumChannels-1:0]               wheel_word,
+    input cycle_t     [   NumChannels-1:0]               wheel_due,
     input logic       [   NumChannels-1:0]               late_valid,
     input logic       [   NumChannels-1:0][FlowBits-1:0] late_flow,
-    input cell_word_t [   NumChannels-1:0]               late_word,
+    input cycle_t     [   NumChannels-1:0]               late_due,
     input logic       [HoldingEntries-1:0]               entry_valid_q,
     input logic       [  HoldingEntries:0][FlowBits-1:0] item_flow,
     input logic       [   NumChannels-1:0]               move,
@@ -63,7 +64,7 @@ module jtg_sched_list_props
     input logic                                          chose_q,
     input logic                                          choose,
     input logic       [      FlowBits-1:0]               choice_flow,
-    input cell_word_t                                    choice_word
+    input cycle_t                                        choice_due
 );
 
   localparam int unsigned CountBits = FlowBits + 2;
@@ -132,7 +133,6 @@ module jtg_sched_list_props
                             table_req_i.table_id == TableTxFlow;
 
   logic gaps_within;
-  cycle_t planned_limit;
   logic [GapBits-1:0] gap_a;
   logic [GapBits-1:0] gap_b;
   logic [GapBits-1:0] step;
@@ -141,7 +141,6 @@ module jtg_sched_list_props
   assign gap_b = {data[4*AxilDataBits+:8], data[3*AxilDataBits+:32]};
   assign step = {data[6*AxilDataBits+:8], data[5*AxilDataBits+:32]};
   assign gaps_within = gap_within(gap_a) && gap_within(gap_b) && step_within(step);
-  assign planned_limit = run_cycle_q + cycle_t'(GapLimit);
 
   `JTG_REQUIRE(ListGapsInReach, !table_profile_write || gaps_within)
   `JTG_REQUIRE(ListOffsetInReach, !table_flow_write || (32'(data[2*AxilDataBits+:18]) < Reach))
@@ -149,7 +148,24 @@ module jtg_sched_list_props
   // Flow writes wait for the scan, to keep the tasks within their time limit.
   // With writes in every cycle they had reached only 23 cycles after 25 minutes.
   `JTG_NARROW(ListNoWriteBeforeScan, !(table_flow_write && (start || (live && !scan))))
-  `JTG_REQUIRE(ListPlannedInReach, !choose || cycle_le(planned_free_i, planned_limit))
+  `JTG_REQUIRE(ListFreeBeatsInRange, free_beats_i <= BeatCountBits'(MaxBeats))
+
+  // the early credit flag predicts the next cycle's flag when no cell is committed
+  logic [NumChannels-1:0] credit_next_q;
+  logic running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_next_q <= '0;
+      running_q     <= 1'b0;
+    end else begin
+      credit_next_q <= credit_next_ok_i;
+      running_q     <= state_q == RunLive;
+    end
+  end
+
+  `JTG_REQUIRE(ListCreditPredicted,
+               !(state_q == RunLive && running_q) || chose_q || credit_ok_i == credit_next_q)
 
   // the tracked flow changes only while no run holds a cell
   logic [FlowBits-1:0] tracked_q;
@@ -261,7 +277,7 @@ module jtg_sched_list_props
     end else begin
       where_q <= where_d;
       if (placed) begin
-        due_q     <= place_word.due;
+        due_q     <= place_due;
         channel_q <= place_channel;
       end
     end
@@ -317,11 +333,11 @@ module jtg_sched_list_props
     `JTG_PROVE(ListWheelHead,
                !(wheel_valid[channel] && wheel_flow[channel] == tracked_q) ||
                (where_q == AtWheel && channel_q == channel_t'(channel) &&
-                wheel_word[channel].due == due_q))
+                wheel_due[channel] == due_q))
     `JTG_PROVE(ListLateHead,
                !(late_valid[channel] && late_flow[channel] == tracked_q) ||
                (where_q == AtLate && channel_q == channel_t'(channel) &&
-                late_word[channel].due == due_q))
+                late_due[channel] == due_q))
   end
 
   // A linked flow has its cell in one place or in formation, and a run
@@ -371,7 +387,7 @@ module jtg_sched_list_props
 
   always_comb begin
     for (int channel = 0; channel < NumChannels; channel++) begin
-      offered[channel] = (wheel_valid[channel] && cycle_le(wheel_word[channel].due, horizon)) ||
+      offered[channel] = (wheel_valid[channel] && cycle_le(wheel_due[channel], horizon)) ||
           late_valid[channel] || move[channel];
     end
   end
@@ -380,7 +396,7 @@ module jtg_sched_list_props
   assign tracked_head = credit_ok_i[channel_q] &&
       ((where_q == AtWheel && wheel_flow[channel_q] == tracked_q && tracked_due) ||
        (where_q == AtLate && late_flow[channel_q] == tracked_q));
-  assign not_later = choose && cycle_le(choice_word.due, due_q);
+  assign not_later = choose && cycle_le(choice_due, due_q);
 
   `JTG_PROVE(ListChoiceNotIdle, !(may_choose && |(offered & credit_ok_i)) || choose)
   `JTG_PROVE(ListHeadNotPassed, !(may_choose && tracked_head) || not_later)
@@ -394,8 +410,9 @@ bind jtg_sched jtg_sched_list_props #(
     .rst_ni             (rst_ni),
     .table_req_i        (table_req_i),
     .table_rsp_o        (table_rsp_o),
-    .planned_free_i     (planned_free_i),
+    .free_beats_i       (free_beats_i),
     .credit_ok_i        (credit_ok_i),
+    .credit_next_ok_i   (credit_next_ok_i),
     .quiesce_i          (quiesce_i),
     .desc_ready_i       (desc_ready_i),
     .state_q            (state_q),
@@ -412,7 +429,7 @@ bind jtg_sched jtg_sched_list_props #(
     .place              (place),
     .place_flow         (place_flow),
     .place_channel      (place_channel),
-    .place_word         (place_word),
+    .place_due          (place_due),
     .place_hold         (place_hold),
     .place_fine         (u_wheel.place_fine),
     .place_coarse       (u_wheel.place_coarse),
@@ -430,18 +447,18 @@ bind jtg_sched jtg_sched_list_props #(
     .merge_due          (merge_due),
     .wheel_valid        (wheel_valid),
     .wheel_flow         (wheel_flow),
-    .wheel_word         (wheel_word),
+    .wheel_due          (wheel_due),
     .late_valid         (late_valid),
     .late_flow          (late_flow),
-    .late_word          (late_word),
-    .entry_valid_q      (u_choice.entry_valid_q),
+    .late_due           (late_due),
+    .entry_valid_q      (hold_valid),
     .item_flow          (item_flow),
     .move               (move),
     .move_flow          (move_flow),
     .pop_wheel          (pop_wheel),
     .pop_late           (pop_late),
     .chose_q            (chose_q),
-    .choose             (choose),
-    .choice_flow        (choice_flow),
-    .choice_word        (choice_word)
+    .choose             (commit),
+    .choice_flow        (sel_flow),
+    .choice_due         (sel_due)
 );

@@ -12,6 +12,7 @@ module jtg_sched_harness
     input  logic                      apply_i,
     input  logic                      init_done_i,
     input  logic [   NumChannels-1:0] credit_ok_i,
+    input  logic [   NumChannels-1:0] credit_next_ok_i,
     input  logic                      quiesce_i,
     output logic                      consume_valid_o,
     output logic [   ChannelBits-1:0] consume_channel_o,
@@ -27,7 +28,7 @@ module jtg_sched_harness
     input  logic                      accept_valid_i,
     input  logic [              15:0] accept_flow_i,
     input  logic [     CycleBits-1:0] accept_slip_i,
-    input  logic [     CycleBits-1:0] planned_free_i,
+    input  logic [ BeatCountBits-1:0] free_beats_i,
     output logic [     CycleBits-1:0] run_cycle_o,
     output logic                      running_o,
     output logic                      flushing_o,
@@ -58,7 +59,8 @@ module jtg_sched_harness
   assign reset_n = rst_ni && released;
 
   time_events_t events;
-  cell_desc_t desc;
+  desc_commit_t desc;
+  desc_store_t desc_store;
   accept_info_t accept;
   tx_event_t tx_event;
   table_req_t table_req;
@@ -85,16 +87,18 @@ module jtg_sched_harness
       .events_i         (events),
       .init_done_i      (init_done_i),
       .credit_ok_i      (credit_ok_i),
+      .credit_next_ok_i (credit_next_ok_i),
       .quiesce_i        (quiesce_i),
       .consume_valid_o  (consume_valid_o),
       .consume_channel_o(consume_channel_o),
       .offer_o          (offer_o),
       .desc_valid_o     (desc_valid_o),
       .desc_o           (desc),
+      .desc_store_o     (desc_store),
       .desc_ready_i     (desc_ready_i),
       .accept_valid_i   (accept_valid_i),
       .accept_i         (accept),
-      .planned_free_i   (planned_free_i),
+      .free_beats_i     (free_beats_i),
       .run_cycle_o      (run_cycle_o),
       .running_o        (running_o),
       .flushing_o       (flushing_o),
@@ -105,10 +109,11 @@ module jtg_sched_harness
   );
 
   assign desc_flow_o    = desc.flow;
-  assign desc_tag_o     = desc.tag;
+  // tag, length and sequence follow the transfer by one cycle
+  assign desc_tag_o     = desc_store.tag;
   assign desc_channel_o = desc.channel;
-  assign desc_length_o  = desc.length;
-  assign desc_seq_o     = desc.seq;
+  assign desc_length_o  = desc_store.length;
+  assign desc_seq_o     = desc_store.seq;
   assign desc_due_o     = desc.due;
   assign dropped_o      = tx_event.dropped;
   assign table_done_o   = table_rsp.done;
