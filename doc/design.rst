@@ -155,7 +155,9 @@ place of the read data, which is one cycle old.
 
 Each queue also keeps its size class, one of empty, one cell, two cells and three
 or more. A queue has two cells when its second is its tail, which is tested when
-the second is loaded. A pop of a queue with three or more cells leaves the class
+the second is loaded. The load compares with the tail as it stood before the
+cycle, and a merge or move of the load cycle then acts on the loaded queue, so
+an append in that cycle leaves three or more. A pop of a queue with three or more cells leaves the class
 two or more until the refill lands, and the merge and move rows below use that
 class, not the valid bit of the second register, because the second is empty
 while its refill is pending.
@@ -519,6 +521,22 @@ The formation arrays are flops because the successor's due and the multiply
 operands are needed in the commit cycle itself, and a RAM read issued from the
 registered selection returns one cycle too late.
 
+The next pointers stay in flip-flops. One port's array of 512 x 9 bits with 19
+write ports and 2 read ports synthesizes to 91,128 cells, 4,608 of them
+flip-flops, and 11,398 um2, and meets the clock with 58.4 ps to spare (``make
+synth-unit UNIT=jtg_sched_links`` at the default size). No RAM organization of
+the PDK's one-read one-write register files takes its writes. A scanned fine
+slot brings up to eight channel lists in one cycle, and each list that joins a
+queue of two or more cells writes ``next[tail]`` of its own queue, so eight
+writes fall in one cycle beside up to seven late-queue links and the wheel's
+four. Banking by flow does not separate them, because software binds any flow
+to any channel, so the eight tails can lie in one bank. A write queue in front
+of one RAM port would have to take a burst of 19 writes in one cycle, and a
+refill that reads ``next[second]`` in the cycle after a merge would have to
+search every queued write in the cycle of the read. A
+live-value table over one RAM per write and read port needs 38 macros and still
+keeps a 512-entry flop array with 19 write ports, only narrower.
+
 Drops, table writes, stop and resynchronization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -557,8 +575,8 @@ from the old entry and is stale. This keeps ``w`` fixed when a replacement is
 placed and chosen in the cycle of a write to its flow. A write to another flow is
 performed only in a cycle without an F2 write and without a pending enable, so
 ``w`` moves later and the register slave holds ``BVALID`` until then. F2 writes
-in at most two consecutive cycles (a successor and an enabled first cell), so the
-wait is short. The write also zeroes the flow's slip counters. The builder
+in at most three consecutive cycles (a successor, an enabled first cell and the
+next successor), so the wait is short. The write also zeroes the flow's slip counters. The builder
 reports a first beat accepted in ``w`` in ``w + 1``, and the zeroing waits for that
 report's update, so the cell is counted before the zeroing. The enable holds a
 single flow. During the run, it is formed within two cycles of its write. An
@@ -572,7 +590,8 @@ formation runs to placement. From ``n + 1`` no commit takes place, so a selectio
 made in ``n`` is discarded and its cell stays queued. Once the chosen cell and the
 cell being sent have finished, the flush clears the wheel, the queues, the holding
 set, the item and selection registers, the formation valid bits and the linked
-and stale bits, as today.
+and stale bits, as today. No cell is placed while the flush runs, including one that
+reaches F2 in its first cycle, and the flush cancels a pending enable.
 
 A ``RESYNC`` quiesce blocks commits from ``b + 1``. The order and select stages keep
 running. In the ``LOAD`` cycle the credit manager predicts ``CREDIT_INIT`` for the
@@ -653,6 +672,76 @@ Run stop in the middle of a choice. The stop fires in ``n``, after the select st
 of ``n - 1`` picked cell A and while the select stage of ``n`` picks cell B. A is
 committed in ``n`` and sent, and its successor is placed in ``n + 2``. B is not
 committed. The flush then clears everything, including A's successor.
+
+Size by sub-unit
+~~~~~~~~~~~~~~~~
+
+One port's scheduler at the default size, each sub-unit synthesized alone
+with ``make synth-unit UNIT=...`` on the RTL of 596ea36 (the link store with
+the 19 write ports and 2 read ports that the scheduler gives it). The
+formation's figures include its flop arrays and the random gap logic, which
+it instantiates. The whole scheduler (``make synth-unit UNIT=jtg_sched``)
+gave 307,607 cells, 41,650 flip-flops and 126 macros on the same RTL less
+the flush fix of the holding movers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sub-unit
+     - Cells
+     - Flip-flops
+     - Macros
+     - Area (um2)
+   * - ``jtg_sched_form`` (with ``jtg_sched_fields`` and ``jtg_sched_gap``)
+     - 112,037
+     - 27,521
+     - 28
+     - 24,285
+   * - ``jtg_sched_fields``
+     - 91,212
+     - 24,064
+     - 0
+     - 13,751
+   * - ``jtg_sched_links``
+     - 91,128
+     - 4,608
+     - 0
+     - 11,398
+   * - ``jtg_sched_order``
+     - 50,519
+     - 794
+     - 0
+     - 5,975
+   * - ``jtg_sched_wheel``
+     - 21,290
+     - 3,590
+     - 76
+     - 24,017
+   * - ``jtg_sched_profile``
+     - 9,074
+     - 2,349
+     - 6
+     - 2,692
+   * - ``jtg_sched_select``
+     - 5,796
+     - 141
+     - 0
+     - 749
+   * - ``jtg_sched_hold``
+     - 1,209
+     - 393
+     - 0
+     - 180
+   * - ``jtg_sched_slip``
+     - 1,152
+     - 204
+     - 8
+     - 2,359
+   * - ``jtg_sched_queue`` (one of eight)
+     - 1,043
+     - 265
+     - 0
+     - 179
 
 Timing risks
 ~~~~~~~~~~~~

@@ -271,6 +271,74 @@ the same way, and the last column names the test that covers it.
        Top level: ``test_top_sched_hazards`` (``WheelQueueMerges``)
 
 
+Split choice
+------------
+
+The order, select and commit stages as built differ from the reviewed manual in
+two points: the select stage computes the holding movers and hands them to the
+holding unit, and the order stage leaves out the pair of successor and
+replacement, which never exist together. The scheduler section with these
+changes and the cell store per port was reviewed by a reviewer who had only the
+requirements, the transmit side of the interface specification and that
+section. The reviewer worked a choice meeting a refill of the same channel, a
+merge into an empty queue in the choice cycle, credit arriving between the
+order and select stages, back-to-back cells at gap 2.0, a stale cell at the
+head, a run stop in mid-choice, a flow write performed in the commit cycle and
+a ``RESYNC`` load between select and commit through it, and found the
+committed cell equal to the emission rule's in each. Rows C1 to C3 are the
+faults it showed in the text. Row C4 gives the next pointers, which the
+requirements place in SRAM and which stay in flip-flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - C1
+     - The size class of a queue is set when a refill loads its second, by
+       comparing the second with the tail. If a move or merge appends to the
+       queue in the load cycle and the compare takes the tail after the
+       append's cycle is over, a queue of three cells is taken for two, the
+       appended cell is never offered and its flow stops.
+     - high
+     - The manual now states the order: the refill's load is applied first,
+       with the tail as it stood, and the append of that cycle then acts on the
+       loaded queue, so an append in the load cycle leaves three or more. The
+       RTL applies them in that order.
+     - ``test_sched`` (unit, ``test_merge_while_refill`` for a wheel queue),
+       ``test_top_sched_hazards`` (``DrainMeetsNewDues``)
+   * - C2
+     - A replacement formed before a run stop reaches F2 in a flush cycle. If
+       its placement survived the clear, the next run would offer the old
+       holding entry with the new first cell's fields and send that cell twice.
+       The same holds for an enable still pending at the flush.
+     - high
+     - The manual now states that F2 places nothing while the flush runs and
+       that the flush cancels a pending enable, as the RTL does.
+     - ``test_top_sched_hazards`` (``StopsAroundADrop``)
+   * - C3
+     - The manual said formation write-backs fall in at most two consecutive
+       cycles. A commit, an enable's formation slot and a second commit give
+       three.
+     - low
+     - The text says three. No assertion used the bound.
+     - Description only
+   * - C4
+     - The requirements keep the wheel's flow lists in SRAM. The next pointers
+       take up to 19 writes a cycle (eight merges of one scanned slot, seven
+       late-queue links and four wheel links), which no one-read one-write
+       register file takes.
+     - low
+     - None. The pointers stay in flip-flops, 91,128 cells a port at the
+       default size. The design manual gives the reason that no RAM
+       organization serves.
+     - ``make synth-unit UNIT=jtg_sched_links``
+
+
 Statistics reserved slots
 -------------------------
 

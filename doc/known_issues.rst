@@ -31,28 +31,30 @@ Timing and area
        -1,481.5 ps and -512.3 ps, and its last build gave -2,786.6 ps and
        -555.4 ps. The timing report moves between builds also in units a
        change did not touch, because synthesis optimizes against the estimate.
-   * - Builder and credit manager paths failed in the whole design
-     - With the one-cycle choice the scheduler's descriptor valid and consume
-       outputs had no register in front of them, so the builder's staged slot
-       and the credit counters missed with them (worst -1,530.0 ps and
-       -1,706.8 ps, ``make synth``). The commit stage now drives them from the
-       registered selection through the stale bit's read, and the top's
-       descriptor register that missed with them is gone. The whole design
-       has not been synthesized again since.
+   * - The whole design misses 384 MHz
+     - ``make synth`` of the default build on the RTL of 596ea36 (3,194,485
+       cells) misses by -2,386.7 ps by the timing report, from a scheduler's
+       run cycle register through the wheel's scan to ``scan_live_q``, and by
+       -42.2 ps by the estimate, at a link write of the wheel
+       (``link_next_o``). Outside the scheduler only the builder fails, by
+       -1,023.1 ps at 95 endpoints, on paths from the scheduler's run cycle
+       register to the builder's slip (``slip_q``). With the one-cycle choice
+       the figures were -2,477.9 ps and -475.2 ps, and the builder, the credit
+       manager and the top's descriptor register failed on the scheduler's
+       unregistered outputs, which the commit stage now drives from the
+       registered selection. Two attempts were made at the clock on the
+       split choice (see the row above).
    * - Builder stamp sum misses by the timing report at the unit's ports
      - ``make synth-unit UNIT=jtg_builder`` gives -93.3 ps from ``tx_corr_i``
        to ``stamp_time_q`` (+3.9 ps by the estimate) under the chip's 30 %
        input budget. In the chip that input comes from flops of the time base.
-   * - Checker, slow path and statistics miss narrowly in the whole design
-     - ``make synth`` gives -13.1 ps in the checker (``compare_forward_q`` to
-       ``result_q``), -13.5 ps in the slow path (stage read pointer to
-       ``bank_full_q``) and -15.8 ps in the statistics (histogram bin to the
-       live count), under the longer period that the scheduler's miss makes
-       the synthesis tool aim at. Alone all three meet (``make synth-unit``).
    * - Scheduler next pointers are flip-flops
-     - The next pointers of a port are flip-flops with 19 write ports
-       (``FLOWS_PER_PORT`` x 9 bits), because the wheel, the merges and the
-       late-queue moves all link cells in one cycle.
+     - The requirements keep the wheel's flow lists in SRAM. The next pointers
+       of a port are flip-flops with 19 write ports, 91,128 cells at the
+       default size (``make synth-unit UNIT=jtg_sched_links``), because no
+       organization of the one-read one-write register files takes the writes
+       of one cycle (design manual, Flow scheduler, Cell store and next
+       pointers).
    * - The block is laid out unit by unit
      - The smallest configuration synthesizes to 699,386 cells on the RTL of
        34c9e3b (``make netlist-test``), far past the 40,000 cells of one
@@ -165,6 +167,16 @@ Verification
        machine each of its nine tasks took 70 s to 179 s of processor time, of
        the 900 s that ``make formal`` allows each process (``make formal`` in
        a two-core CI run).
+   * - A CI run on two cores is not measured to its end
+     - A run on two cores of a machine loaded with other work, with two jobs,
+       took 557 s for lint, 1,341 s for the simulator's tests, 11 s for
+       elaboration and 1,545 s for formal, in which no proof task took more
+       than 179 s of processor time of its 900 s limit. Coverage had run 13 of
+       its 41 cases after 40 minutes when the run was stopped, so the
+       coverage and mutant steps were not timed there, and the whole run may
+       not end within the two hours that CI allows. The mutants have since
+       moved to the team simulator, whose builds are far shorter than
+       Verilator's. Those figures predate the split choice.
    * - No wait bound of one cell is proved
      - The emission rule lets every cell due no later than a waiting one go
        first, and a gap below one cycle gives a flow many such cells in a row,

@@ -119,17 +119,18 @@ baseline. A test module lists its long sets in `LONG_SETS` (never its first
 set, so every module keeps a case in CI), and `make test-long` runs them. The
 long sets are the 512-flow sets of `test_sched` and `test_sched_long`.
 
-To save time on eight cores, the CI run starts `make coverage` after lint and
-runs it beside the simulator's tests, elaboration and formal. Coverage builds
-its Verilator designs three at a time beside its cases, the largest design
-first (`COV_PREBUILD`). Its workers take the unit cases first, while those
-builds run, and then the top-level cases, each longest first by their time
-limits. The mutants start when coverage has ended, because its results are
-their baseline, and those of the top-level and long tests start first. Every
-check and every case of the serial run is kept. On this eight-core machine a
-clean-clone CI run took 1,815 s, past the half-hour aim by 15 s: lint 151 s,
-the simulator's tests 271 s (133 cases), elaboration 10 s and formal 656 s,
-with coverage (41 cases) taking 1,163 s beside them, then mutants 495 s.
+On six cores or more the CI run starts `make coverage` after lint and runs it
+beside the simulator's tests, elaboration and formal, to save time. Coverage
+builds its Verilator designs three at a time beside its cases, the largest
+design first (`COV_PREBUILD`). Its workers take the unit cases first, while
+those builds run, and then the top-level cases, each longest first by their
+time limits. On fewer cores every step runs alone. The mutants run on the
+simulator, with the test step's results as their baseline, after coverage
+has ended, and those of the top-level and long tests start first. Every check
+and every case of the serial run is kept. `make formal` runs as many proof
+tasks at a time as there are cores, and limits each process of a task by its
+processor time, so a loaded machine does not stop a proof. Each step prints
+its wall and processor time.
 
 Parameters are `NUM_PORTS` (2, 4, 8), `FLOWS_PER_PORT` (64 to 512) and `WINDOW`
 (32, 64, 128). The default is 8, 512 and 64.
@@ -264,22 +265,22 @@ budgets of 30 % of the cycle each.
 
 | Unit | Cells | Macros | Area (um2) | Slack, timing report (ps) | Slack, estimate (ps) | Worst path of the timing report | Slack in the whole design, timing report (ps), by `make synth` | Measured by |
 |---|---|---|---|---|---|---|---|---|
-| `jtg_sched` | 307,607 | 126 | 75,497 | -840.9 | 33 | `run_cycle_q` through the wheel's scan to a scan copy's `read_bank_q`, 25 cells (see the known issues) | -2,477.9, with the one-cycle choice | `make synth-unit UNIT=jtg_sched` |
-| `jtg_builder` | 9,337 | 0 | 1,420 | -93.3 | 3.9 | input `tx_corr_i` to the stamp sum `stamp_time_q`, 40 cells | -1,530.0 | `make synth-unit UNIT=jtg_builder` |
-| `jtg_verifier` | 12,277 | 0 | 1,832 | 454.6 | 75.3 | `in_cell_q` to `crc_q` | 331.2 | `make synth-unit UNIT=jtg_verifier` |
-| `jtg_timebase` | 3,744 | 0 | 691 | 315.3 | 458.8 | input `arm_i` to an event's `low_reached_q` | 107.2 | `make synth-unit UNIT=jtg_timebase` |
-| `jtg_credit` | 23,378 | 0 | 3,013 | 394.6 | 366.0 | `return_channel_q` to a port's `next_ok_q` | -1,706.8 | `make synth-unit UNIT=jtg_credit` |
-| `jtg_control` | 39,747 | 0 | 5,414 | 982.4 | 646.3 | input `stats_table_rsp_i` to the table read data | 14.6 | `make synth-unit UNIT=jtg_control` |
-| `jtg_checker` | 8,930 | 14 | 4,865 | 328.7 | 101.6 | slow-path queue head to the write address of the own-port queue | -13.1 | `make synth-unit UNIT=jtg_checker` |
-| `jtg_slowpath` | 42,431 | 0 | 6,146 | 126.7 | 128.0 | stage read pointer to `move_record_q` | -13.5 | `make synth-unit UNIT=jtg_slowpath` |
-| `jtg_stats` | 52,642 | 58 | 24,120 | 193.2 | 19.4 | input `rx_event_i` to a port counter's snapshot `snap_q` | -15.8 | `make synth-unit UNIT=jtg_stats` |
+| `jtg_sched` | 307,607 | 126 | 75,497 | -840.9 | 33 | `run_cycle_q` through the wheel's scan to a scan copy's `read_bank_q`, 25 cells (see the known issues) | -2,386.7, in the same scan | `make synth-unit UNIT=jtg_sched` |
+| `jtg_builder` | 9,337 | 0 | 1,420 | -93.3 | 3.9 | input `tx_corr_i` to the stamp sum `stamp_time_q`, 40 cells | -1,023.1, from the scheduler's run cycle register to the slip `slip_q` | `make synth-unit UNIT=jtg_builder` |
+| `jtg_verifier` | 12,277 | 0 | 1,832 | 454.6 | 75.3 | `in_cell_q` to `crc_q` | 523.4 | `make synth-unit UNIT=jtg_verifier` |
+| `jtg_timebase` | 3,744 | 0 | 691 | 315.3 | 458.8 | input `arm_i` to an event's `low_reached_q` | 394.1 | `make synth-unit UNIT=jtg_timebase` |
+| `jtg_credit` | 23,378 | 0 | 3,013 | 394.6 | 366.0 | `return_channel_q` to a port's `next_ok_q` | 450.0 | `make synth-unit UNIT=jtg_credit` |
+| `jtg_control` | 39,747 | 0 | 5,414 | 982.4 | 646.3 | input `stats_table_rsp_i` to the table read data | 222.2 | `make synth-unit UNIT=jtg_control` |
+| `jtg_checker` | 8,930 | 14 | 4,865 | 328.7 | 101.6 | slow-path queue head to the write address of the own-port queue | 23.3 | `make synth-unit UNIT=jtg_checker` |
+| `jtg_slowpath` | 42,431 | 0 | 6,146 | 126.7 | 128.0 | stage read pointer to `move_record_q` | 464.2 | `make synth-unit UNIT=jtg_slowpath` |
+| `jtg_stats` | 52,642 | 58 | 24,120 | 193.2 | 19.4 | input `rx_event_i` to a port counter's snapshot `snap_q` | 114.9 | `make synth-unit UNIT=jtg_stats` |
 
-The builder's miss in the timing report is on an input that flops of the
-time base drive in the chip, so its 30 % budget is a unit-level artefact, and
-the estimate meets it. The unit rows of the scheduler and the checker were
-measured on this build. The other unit rows are from earlier builds in which
-those units were the same. The whole-design column is
-from one `make synth` of this build, as is the table below.
+The builder's miss in the timing report of its unit is on an input that flops
+of the time base drive in the chip, so its 30 % budget is a unit-level
+artefact, and the estimate meets it. The scheduler row was measured on the
+split choice (596ea36 less the flush fix of the holding movers), the other unit
+rows on earlier builds in which those units were the same. The whole-design
+column and the table below come from one `make synth` of 596ea36.
 
 The whole design is measured by `make synth`, which writes the worst path
 ending in each unit to `build/synth/summary.txt` and
@@ -288,16 +289,12 @@ ending in each unit to `build/synth/summary.txt` and
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Cells | 3,283,062, of which 529,773 flip-flops | `make synth` |
-| Macros | 1,808 | `make synth` |
-| Area | 944,493 um2 | `make synth` |
-| Worst slack, timing report | -2,477.9 ps, scheduler run cycle register through the choice and the commit to the random gap's partial product `f1_part_low_q`, 81 cells | `make synth` |
-| Worst slack, estimate | -475.2 ps, scheduler run cycle register to the partial product `f1_part_high_q` | `make synth` |
-| Failing endpoints outside the scheduler | builder (`staged_due_ok_q`, worst -1,530.0 ps), credit manager (`count_q`, worst -1,706.8 ps) and the top's descriptor register (`desc_store_q`, -976.9 ps) on paths that start in the scheduler and reach them through its combinational descriptor valid and consume outputs; checker (-13.1 ps), slow path (-13.5 ps) and statistics (-15.8 ps) under the longer period that the scheduler's miss makes the tool aim at | `make synth` |
-
-Because the scheduler misses by far, the synthesis tool aims at a longer
-period for the whole design, and other paths can then miss as well. The
-units are therefore also judged on their own, in the table above.
+| Cells | 3,194,485, of which 524,375 flip-flops | `make synth` |
+| Macros | 1,584 | `make synth` |
+| Area | 877,842 um2 | `make synth` |
+| Worst slack, timing report | -2,386.7 ps, a scheduler's run cycle register through the wheel's scan to `scan_live_q`, 18 levels | `make synth` |
+| Worst slack, estimate | -42.2 ps, ending at a link store write (`link_next_o`) | `make synth` |
+| Failing endpoints outside the scheduler | the builder only (95 endpoints, worst -1,023.1 ps), on paths from the scheduler's run cycle register to the slip `slip_q` | `make synth` |
 
 ## Known issues
 
