@@ -163,20 +163,25 @@ Verification
        takes no flow write from the run start until the scan runs, although the
        unit allows them. With flow writes in every cycle its tasks had reached
        only 23 cycles after 25 minutes on a machine loaded about twice over,
-       far past the time limits of ``make formal``. On two cores of a loaded
-       machine each of its nine tasks took 70 s to 179 s of processor time, of
-       the 900 s that ``make formal`` allows each process (``make formal`` in
-       a two-core CI run).
-   * - A CI run on two cores is not measured to its end
+       far past the time limits of ``make formal``. On the split choice each of
+       its nine tasks took 100 s to 269 s of processor time, of the 900 s that
+       ``make formal`` allows each process, and up to 740 s of wall time beside
+       coverage (``make formal`` in an eight-core CI run).
+   * - A CI run on two cores does not fit in two hours
      - A run on two cores of a machine loaded with other work, with two jobs,
        took 557 s for lint, 1,341 s for the simulator's tests, 11 s for
        elaboration and 1,545 s for formal, in which no proof task took more
        than 179 s of processor time of its 900 s limit. Coverage had run 13 of
        its 41 cases after 40 minutes when the run was stopped, so the
        coverage and mutant steps were not timed there, and the whole run may
-       not end within the two hours that CI allows. The mutants have since
-       moved to the team simulator, whose builds are far shorter than
-       Verilator's. Those figures predate the split choice.
+       not end within the two hours that CI allows. In the eight-core CI run
+       on the split choice, coverage took 13,964 s of processor time, so on
+       two cores it alone needs about two hours. Its Verilator builds of the
+       2-, 4- and 8-port designs took 907 s, 1,319 s and 1,997 s there, and
+       ``test_sched_long`` on Verilator 1,928 s against 339 s on the team
+       simulator. The mutants have since moved to the team simulator (144 s
+       and 510 s of processor time in that run, against 495 s of wall time on
+       Verilator before).
    * - No wait bound of one cell is proved
      - The emission rule lets every cell due no later than a waiting one go
        first, and a gap below one cycle gives a flow many such cells in a row,

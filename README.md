@@ -130,7 +130,13 @@ has ended, and those of the top-level and long tests start first. Every check
 and every case of the serial run is kept. `make formal` runs as many proof
 tasks at a time as there are cores, and limits each process of a task by its
 processor time, so a loaded machine does not stop a proof. Each step prints
-its wall and processor time.
+its wall and processor time. A clean-clone CI run on this eight-core machine,
+with a netlist simulation running beside it, took 2,487 s: lint 170 s, the
+simulator's tests 626 s (137 cases), elaboration 25 s and formal 1,165 s,
+with coverage (41 cases) taking 2,163 s beside them, then mutants 144 s.
+Coverage took 13,964 s of processor time, more than every other step
+together, most of it in the Verilator builds of the 2-, 4- and 8-port
+designs and in `test_sched_long`.
 
 Parameters are `NUM_PORTS` (2, 4, 8), `FLOWS_PER_PORT` (64 to 512) and `WINDOW`
 (32, 64, 128). The default is 8, 512 and 64.
@@ -246,8 +252,8 @@ loaded machine, after about 4 minutes of synthesis.
 | A cell lagging its due by more than 2^31 cycles is still ordered and sent correctly | the scheduler's due compares proved exact for any two run cycles less than 2^47 apart, across 2^47 and 2^48 | `make formal` (`jtg_sched_compare`) |
 | The slow path moves records in arrival order to their own bank, loses and duplicates none, and delivers each within its bound | full proof by k-induction at 2 ports and 2 flows a port | `make formal` (`jtg_slowpath`) |
 | Every enabled flow is linked exactly once in the scheduler, none is lost or linked twice, and a due offer with credit is committed | bounded proof to 26 cycles at 4 flows, 2 channels and a 32-slot fine wheel, with flow writes held off until the scan runs | `make formal` (`jtg_sched_list`) |
-| Line and branch coverage at least 90%, every cover point of the test plan hit | 99.9% of lines (2,892 of 2,895), 99.4% of branches (1,063 of 1,069), 23 of 23 cover points | `make coverage` in `.ci/run`, every case of its list |
-| RTL mutants killed by the named test | 30 of 33 killed, 2 proved equivalent (`verifier.01`, `sched.05`), 1 waived as equivalent (`sched.08`), none open | `make mutants` in `.ci/run`, every row |
+| Line and branch coverage at least 90%, every cover point of the test plan hit | 99.9% of lines (2,963 of 2,967), 99.2% of branches (1,094 of 1,103), 23 of 23 cover points | `make coverage` in `.ci/run`, every case of its list |
+| RTL mutants killed by the named test | 29 of 32 killed, 2 proved equivalent (`verifier.01`, `sched.05`), 1 waived as equivalent (`sched.08`), none open | `make mutants` in `.ci/run`, every row |
 | Snapshot copy within 4,096 cycles | about 180 cycles (2 ports, 256 flows) and 250 cycles (default), worst 2,126 at full load on one flow in the unit test | `make test` (`test_top_rx_snapshot`, `test_stats`) |
 | 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | not met: the flow scheduler misses (see Synthesis below), every other unit meets by the synthesis estimate | `make synth`, `make synth-unit` |
 
