@@ -167,7 +167,7 @@ Verification
        its nine tasks took 100 s to 269 s of processor time, of the 900 s that
        ``make formal`` allows each process, and up to 740 s of wall time beside
        coverage (``make formal`` in an eight-core CI run).
-   * - A CI run on two cores does not fit in two hours
+   * - A CI run on two cores likely takes two hours or more
      - A run on two cores of a machine loaded with other work, with two jobs,
        took 557 s for lint, 1,341 s for the simulator's tests, 11 s for
        elaboration and 1,545 s for formal, in which no proof task took more
