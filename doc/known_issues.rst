@@ -56,8 +56,8 @@ Timing and area
        of one cycle (design manual, Flow scheduler, Cell store and next
        pointers).
    * - The block is laid out unit by unit
-     - The smallest configuration synthesizes to 699,386 cells on the RTL of
-       34c9e3b (``make netlist-test``), far past the 40,000 cells of one
+     - The smallest configuration synthesizes to 501,568 cells on the RTL of
+       596ea36 (``make netlist-test``), far past the 40,000 cells of one
        layout, so each unit is laid out alone with the top's port budget at
        its ports. A path through logic on both sides of a unit boundary is
        timed in full only by synthesis of the top, and so are the commit
