@@ -524,8 +524,10 @@ classified cell the verifier also finds:
   cycle ``n``,
 * the epoch distance ``d = (E(n) - epoch field) mod 256``. For ``d = 0`` the latency
   is ``R - timestamp``. For ``d`` of 1 to 3 it is
-  ``R - timestamp - (S_{E(n)-d+1} + ... + S_{E(n)})``. For ``d`` of 4 or more the cell is
-  stale (``STALE_EPOCH`` at the arrival port) and has no latency,
+  ``R - timestamp - (S_{E(n)-d+1} + ... + S_{E(n)})``, where a step not applied since
+  the time base left reset counts as zero (a corrupted epoch field can name one). For
+  ``d`` of 4 or more the cell is stale (``STALE_EPOCH`` at the arrival port) and has
+  no latency,
 * whether it is misdelivered, that is, its bank differs from the arrival port
   (``MISDELIVERED`` at the arrival port).
 
