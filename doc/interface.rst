@@ -567,7 +567,9 @@ every skipped sequence that never enters it, ``max(0, d + 1 - WINDOW)``. A late 
 of a cell already declared lost is therefore beyond window. Arithmetic is modulo
 2^32, so wrap needs no special case. For every flow, cells sent equal in-order plus
 reordered arrivals plus lost plus the zero bits still in the bitmap plus the cells
-not yet arrived.
+not yet arrived. This balance holds while the flow's counters are below their
+saturation value and its sequence has advanced by less than 2^32 since it was
+written.
 
 The misdelivery limit is at most eight misdelivered cells in any 64 consecutive
 cells received at a port. Within it, every cell is classified in the order above.
