@@ -84,9 +84,8 @@ class StarvationToTheCycle(JtgTest):
                 await self.bench.wait_cycle(n0 + DUE_STALE + 8)
                 head = side + STALE[0]
                 rewritten = FlowConfig(enable=True, tag=head, channel=4, start_offset=DUE_STALE, initial_seq=50)
-                await self.regs.table_write("TX_FLOW", head, rewritten.to_words()[:4])
-                self.model.schedule_flow_write(self.cycle, head, rewritten)
-                self.scoreboard.expect(self.cycle < set_cycle, f"the rewrite ended in cycle {self.cycle}")
+                _, rewrite_accepted, rewrite_idle = await self.timed_flow_write(head, rewritten)
+                self.scoreboard.expect(rewrite_idle < set_cycle, f"the rewrite ended in cycle {rewrite_idle}")
             if name == "no credit":
                 # poll ERR across the set cycle as well
                 while self.cycle < set_cycle + 8:
@@ -104,6 +103,11 @@ class StarvationToTheCycle(JtgTest):
         await self.check_credit_counts(exact=True)
 
         board = self.scoreboard
+        performed = self.model.write_cycle(rewrite_accepted, head)
+        board.notes.append(f"rewrite of flow {head} accepted in cycle {rewrite_accepted}, performed in {performed}")
+        board.expect(performed is not None and performed <= rewrite_idle,
+                     f"model performs the rewrite accepted in {rewrite_accepted} in {performed},"
+                     f" TBL_CMD found idle in {rewrite_idle}")
         model_sets = [cycle for cycle, _, _ in self.model.starved_errors]
         board.expect(model_sets == [cycle for _, cycle in expected],
                      f"model starvation cycles {self.model.starved_errors}, test {expected}")
