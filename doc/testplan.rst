@@ -201,6 +201,10 @@ parameter range below names the other sets. ``test_top_rx_classes`` sends
        three steps (corrected) and four (stale)
      -
      - ``test_top_time_steps``
+   * - The epoch counted from 255 to 0 in ``EPOCH``, in the epoch byte of a
+       cell and in the latency correction of cells that arrive after the wrap
+     -
+     - ``test_top_time_steps``
    * - Programmed start and stop whose firing cycles move with increment
        writes, and a second run after a stop
      - ``test_second_run_continues_the_sequence``
@@ -562,6 +566,16 @@ Corner cases
        the clear bound of the design manual (section Statistics), and each
        flow must then hold exactly the updates from some point on, with every
        update more than 80 cycles older than the clear wiped.
+   * - The epoch wrapping from 255 to 0
+     - ``EpochWrap`` of ``test_top_time_steps`` applies 252 steps before the
+       run and eight more during it, 64 cycles apart and each of its own
+       value. Cells of a port 0 flow stamped in epochs 253 to 255 are held in
+       the fabric until one to four steps later, so they arrive after the
+       wrap. The model must find a cell across the wrap at each distance from
+       1 to 4, and the flow's latency minimum, maximum and sum and the bank's
+       histogram must equal the model. ``TIME_LO``, ``TIME_HI`` and ``EPOCH``
+       are read after every step and must equal the model, with ``EPOCH``
+       going from 255 to 0.
    * - A whole port's flows due in one slot while their channel has no credit
      - In ``test_top_credits`` 32 flows on channel 2 fall due in the same cycle
        with four credits, and again while every return is held back. In

@@ -14,6 +14,15 @@ STEP_SPACING = 40
 # so that three, four and more steps land while they are held
 HELD = [(9, 10), (10, 13), (11, 16), (12, 19), (13, 22), (14, 25), (15, 28)]
 
+# steps before the run take the epoch to 252, and the run's steps take it on through 255 to 4
+EARLY_STEPS = 252
+EARLY_STEP = 1 << 16
+WRAP_STEPS = [3_000_000, -1_234_567, 65_537, -(1 << 24) + 5, 999_999, -77, 4_321, 1 << 20]
+WRAP_FIRST = 200
+WRAP_SPACING = 64
+# cells of the port 0 flow held across the wrap, (sequence, later cells of the flow before release)
+WRAP_HELD = [(14, 12), (15, 15), (18, 8), (19, 11), (21, 18), (22, 4), (23, 7), (26, 8)]
+
 
 @pyuvm.test()
 class StepsWhileFirstBeatsWait(JtgTest):
@@ -76,6 +85,86 @@ class StepsWhileFirstBeatsWait(JtgTest):
         await self.check_flows(flows)
         await self.check_ports()
         await self.check_histograms()
+        await self.check_credit_counts(exact=True)
+
+
+@pyuvm.test()
+class EpochWrap(JtgTest):
+    """The epoch counted through 255 to 0, in EPOCH, in the cells' epoch byte and in the latency correction.
+
+    After 252 steps before the run, eight more steps land during it. Cells of the port 0 flow
+    stamped in epochs 253 to 255 are held by the fabric until one to four steps later, so they
+    arrive after the wrap, where their distance is taken modulo 256.
+    """
+
+    CYCLE_LIMIT = 15_000
+    SEED = 17
+
+    async def read_time(self, reads):
+        """TIME_LO with the TIME_HI and EPOCH it latched, against the model."""
+        low, accepted = await self.regs.read_timed("TIME_LO")
+        high = await self.regs.read("TIME_HI")
+        epoch = await self.regs.read("EPOCH")
+        timebase = self.env.timebase
+        time = timebase.time(accepted)
+        reads.append((accepted, epoch))
+        self.scoreboard.expect((low, high, epoch) == (time & 0xFFFF_FFFF, time >> 32, timebase.epoch(accepted)),
+                               f"TIME_LO, TIME_HI, EPOCH read in cycle {accepted}: {low:#x} {high:#x} {epoch},"
+                               f" model {time & 0xFFFF_FFFF:#x} {time >> 32:#x} {timebase.epoch(accepted)}")
+
+    async def scenario(self):
+        await self.wait_init()
+        await self.set_rx_corr(0, 555)
+        await self.set_tx_corr(0, -2222)
+        await self.set_histogram(0, 0, 18)
+        await self.write_profile(0, Profile(length=64, a=cycles(16)))
+        await self.write_profile(1, Profile(length=96, a=cycles(19.5)))
+        await self.apply_profiles()
+        side = self.env.flows_per_port
+        flows = {
+            0: FlowConfig(enable=True, tag=0, channel=0, profile=0, start_offset=4),
+            side: FlowConfig(enable=True, tag=side + 4, channel=3, profile=1, start_offset=9),
+        }
+        await self.setup_flows(flows, credit=32)
+        for seq, depth in WRAP_HELD:
+            self.env.fabric.plan(0, seq, fab.HOLD, depth=depth)
+        reads = []
+
+        # early steps, one STEP value for all
+        await self.regs.write64("STEP_LO", EARLY_STEP)
+        for _ in range(EARLY_STEPS):
+            bvalid = await self.regs.control("APPLY_STEP")
+            self.env.timebase.write_step(bvalid, EARLY_STEP)
+        await self.bench.wait_cycle(bvalid + 5)
+        await self.read_time(reads)
+
+        # steps across the wrap
+        n0 = await self.start_run()
+        for number, value in enumerate(WRAP_STEPS):
+            aim = n0 + WRAP_FIRST + WRAP_SPACING * number - 12
+            self.scoreboard.expect(self.cycle < aim, f"step {number} wanted in cycle {aim}, ready in {self.cycle}")
+            await self.bench.wait_cycle(aim)
+            bvalid = await self.step_time(value)
+            await self.bench.wait_cycle(bvalid + 5)
+            await self.read_time(reads)
+        await self.bench.wait_cycles(400)
+        await self.drain(stop_at=self.cycle + 20)
+
+        self.replay()
+        self.check_transmit()
+        board = self.scoreboard
+        board.notes.append(f"EPOCH reads (cycle, value) {reads}")
+        board.expect([epoch for _, epoch in reads] == [252, 253, 254, 255, 0, 1, 2, 3, 4],
+                     f"EPOCH reads {[epoch for _, epoch in reads]}")
+        timebase = self.env.timebase
+        crossed = sorted(verdict.epoch_distance for verdict in self.env.analyzer.verdicts
+                         if verdict.kind == "classified" and verdict.flow == 0
+                         and timebase.epoch(verdict.cycle) < verdict.epoch_distance)
+        board.notes.append(f"epoch distances of port 0 cells across the wrap {crossed}")
+        board.expect({1, 2, 3, 4} <= set(crossed), f"epoch distances across the wrap {crossed} miss one of 1 to 4")
+        await self.check_flows(flows)
+        await self.check_ports()
+        await self.check_histograms(ports=[0])
         await self.check_credit_counts(exact=True)
 
 
