@@ -630,4 +630,7 @@ made of it. After the N-th consecutive starving cycle ``e`` it holds N in cycle
 ``e + 1``, which sets ``ERR.CREDIT_STARVED`` in that cycle. ``ERR`` reads the bit from
 cycle ``e + 2``, and ``irq_o`` with the bit unmasked is high from cycle ``e + 3``. The
 test observes ``irq_o`` because it shows the cycle directly, and it also polls
-``ERR`` around the first episode.
+``ERR`` around the first episode. The entry of the stale head is rewritten while
+its channel starves, and the model is given the write by the cycle in which its
+``TBL_CMD`` write is accepted, as in the scheduler hazard tests, so the cycle
+of the write follows the rule of the specification.
