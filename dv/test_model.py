@@ -636,6 +636,38 @@ def test_duplicate_of_lost_is_beyond():
     assert analyzer.classify(0, 1) == (BEYOND, 0)
 
 
+@pytest.mark.parametrize("window", [32, 64, 128])
+def test_largest_skip_in_order_and_one_more_beyond(window):
+    analyzer = make_analyzer(window=window)
+    analyzer.write_rx_flow(0, 0x9000_0000)
+    analyzer.classify(0, 0x9000_0000)
+    assert analyzer.classify(0, 0x1000_0000) == (IN_ORDER, (1 << 31) - window)
+    assert analyzer.sequence[0].bitmap == 1
+    assert analyzer.sequence[0].next == 0x1000_0001
+    assert analyzer.classify(0, 0x9000_0001) == (BEYOND, 0)
+    assert analyzer.classify(0, 0x0FFF_FFFE) == (REORDERED, 0)
+    # the bitmap holds two ones, so the next skip also declares the other zeros
+    assert analyzer.classify(0, 0x9000_0000) == (IN_ORDER, (1 << 31) - 2)
+
+
+@pytest.mark.parametrize("window", [32, 64, 128])
+def test_lost_saturates(window):
+    analyzer = make_analyzer(window=window)
+    seq = 0x9000_0000
+    analyzer.write_rx_flow(3, seq)
+    cells = [arrival(0, 10, 3, seq)]
+    for index in range(3):
+        seq = (seq + (1 << 31)) & 0xFFFF_FFFF
+        cells.append(arrival(0, 20 + 10 * index, 3, seq))
+    analyzer.process(cells[:3])
+    assert analyzer.stats[3].lost == (1 << 32) - window - 1
+    analyzer.process(cells[3:] + [arrival(0, 60, 3, (seq + 6) & 0xFFFF_FFFF)])
+    stats = analyzer.stats[3]
+    assert stats.lost == 0xFFFF_FFFF
+    assert stats.cells == 5 and stats.beyond == stats.reordered == stats.duplicated == 0
+    assert analyzer.counters[0][RX_IN_ORDER] == 5
+
+
 def test_conservation_invariant():
     analyzer = make_analyzer(window=8)
     generator = np.random.default_rng(7)

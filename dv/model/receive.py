@@ -234,7 +234,9 @@ class Analyzer:
                 shifted_out = (state.bitmap & window_mask) >> (self.window - shift)
                 lost = shift - bin(shifted_out).count("1")
             lost += max(0, delta + 1 - self.window)
-            state.bitmap = ((state.bitmap << shift) | 1) & window_mask
+            # a skip of up to 2**31 - 1 would otherwise shift a two-gigabit integer
+            kept = state.bitmap << shift if shift < self.window else 0
+            state.bitmap = (kept | 1) & window_mask
             state.next = (seq + 1) & MASK32
             return IN_ORDER, lost
         if delta >= -self.window:
