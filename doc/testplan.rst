@@ -188,7 +188,7 @@ parameter range below names the other sets. ``test_top_rx_classes`` sends
      - ``test_top_classes``, ``test_top_rx_classes``
    * - Sequence checker classes and lost counting, every window size
      - ``test_sequence_classes_and_lost``, ``test_lost_bits_shifted_out``,
-       ``test_conservation_invariant``
+       ``test_conservation_invariant``, ``test_lost_saturates``
      - ``test_top_classes``, ``test_top_rx_classes``, ``test_top_rx_corners``
    * - Misdelivery within the limit, aligned bursts, eight ports at line rate
      - ``test_misdelivered_counts_at_arrival_and_bank``
@@ -482,6 +482,19 @@ Corner cases
      - In ``test_top_classes`` a cell and its copy are both held until more
        than ``WINDOW`` later cells have passed, so both are beyond the window.
        ``test_duplicate_of_lost_is_beyond`` covers the checker alone.
+   * - The lost counter saturated by the largest skips
+     - ``LostSaturates`` of ``test_top_rx_corners`` sends one flow three cells
+       that each skip 2^31 - 1 sequence numbers, the largest skip that is still
+       in order. A reordered cell, a duplicate and a cell at a distance of
+       -2^31, which is beyond the window, arrive between them. The lost counter
+       must read 2^32 - 1 after the third skip, and still after a short skip
+       and a fourth largest skip. The other counters and the window of the
+       flow, a second flow of the same bank and the counters of the receiving
+       port must equal the model. The conservation of cells is not checked for
+       the saturated flow, because its counter no longer holds every declared
+       loss. ``test_lost_saturates`` and
+       ``test_largest_skip_in_order_and_one_more_beyond`` cover the checker
+       alone at every window size.
    * - A misdelivered cell between back-to-back cells of one flow
      - In ``test_top_classes`` a flow on port 1 sends bursts of 24 back-to-back
        cells while cells of bank 0 are misrouted to port 1.

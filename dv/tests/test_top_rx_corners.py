@@ -8,7 +8,7 @@ from dv.env.rx_support import (
     misdelivery_peaks, read_port_counters, sequence_add,
 )
 from dv.model.fabric import MISDELIVERY_LIMIT
-from dv.model.receive import BEYOND, DUPLICATE, IN_ORDER, REORDERED
+from dv.model.receive import BEYOND, DUPLICATE, IN_ORDER, NUM_PORT_COUNTERS, REORDERED, SAT32
 
 PARAMETER_SETS = [
     dict(NUM_PORTS=2, FLOWS_PER_PORT=64, WINDOW=32),
@@ -18,6 +18,9 @@ PARAMETER_SETS = [
 TIMEOUT_S = 900
 
 LENGTHS = (64, 96, 128, 192, 256)
+# cycles after a last beat by which its counters can be read
+COUNT_LAG = 200
+HALF = 1 << 31
 
 
 class Script:
@@ -50,6 +53,19 @@ class Script:
 
     def sent(self):
         return {tag: last + 1 for tag, last in self.last.items()}
+
+    def check_model(self, analyzer, board):
+        """The model agrees with the classes written down from the specification."""
+        for tag, planned in self.expected.items():
+            want = [(seq, klass) for _, _, seq, klass in sorted(planned)]
+            got = [(verdict.seq, verdict.klass) for verdict in analyzer.verdicts if verdict.flow == tag]
+            if got != want:
+                first = next((index for index, pair in enumerate(zip(got, want)) if pair[0] != pair[1]),
+                             min(len(got), len(want)))
+                board.error(f"model classes of flow {tag} differ from the written ones at arrival {first}:"
+                            f" model {got[first:first + 3]}, written {want[first:first + 3]}")
+            lost = analyzer.stats[tag].lost
+            board.expect(lost == self.lost[tag], f"model lost of flow {tag}: {lost}, written {self.lost[tag]}")
 
 
 @pyuvm.test()
@@ -182,31 +198,71 @@ class SequenceCorners(JtgTest):
         put(0, t + 4, tag, 4, IN_ORDER)
         return t + 6
 
-    def check_model(self):
-        """The model agrees with the classes written down from the specification."""
-        analyzer = self.env.analyzer
-        board = self.scoreboard
-        for tag, planned in self.script.expected.items():
-            want = [(seq, klass) for _, _, seq, klass in sorted(planned)]
-            got = [(verdict.seq, verdict.klass) for verdict in analyzer.verdicts if verdict.flow == tag]
-            if got != want:
-                first = next((index for index, pair in enumerate(zip(got, want)) if pair[0] != pair[1]),
-                             min(len(got), len(want)))
-                board.error(f"model classes of flow {tag} differ from the written ones at arrival {first}:"
-                            f" model {got[first:first + 3]}, written {want[first:first + 3]}")
-            lost = analyzer.stats[tag].lost
-            board.expect(lost == self.script.lost[tag], f"model lost of flow {tag}: {lost}, written {self.script.lost[tag]}")
-
     async def check_everything(self):
         env = self.env
         board = self.scoreboard
         self.injector.check_schedule(board)
         peaks = misdelivery_peaks(self.bench.arrivals(), env.num_ports, env.flows_per_port)
         board.expect(max(peaks) <= MISDELIVERY_LIMIT, f"stimulus breaks the misdelivery limit: {peaks}")
-        self.check_model()
+        self.script.check_model(env.analyzer, board)
         await check_receive_flows(self, sorted(self.sent), self.sent)
         values = await read_port_counters(self.regs, env.num_ports)
         check_port_counters(board, values, env.analyzer)
         check_every_cell_classified(board, values)
         await self.check_histograms()
+        await check_errors(self)
+
+
+@pyuvm.test()
+class LostSaturates(JtgTest):
+    """Skips of 2**31 - 1 sequence numbers drive a flow's lost counter to its ceiling, where it stays."""
+
+    CYCLE_LIMIT = 20_000
+    SEED = 43
+    INITIAL = 0x9000_0000
+
+    async def scenario(self):
+        env = self.env
+        board = self.scoreboard
+        port = env.num_ports - 1
+        tag = port * env.flows_per_port + 3
+        neighbour = tag + 1
+        await self.wait_init()
+
+        self.injector = Injector(self.bench, env.timebase, env.flows_per_port, seed=self.SEED)
+        script = self.script = Script(self.injector, random.Random(self.SEED))
+        script.flow(tag, self.INITIAL, SAT32)
+        script.flow(neighbour, 0, 0)
+        await self.write_rx_flow(tag, self.INITIAL)
+
+        # offsets from the initial sequence, modulo 2**32
+        items = [(0, IN_ORDER), (HALF, IN_ORDER), (1, BEYOND), (HALF - 2, REORDERED), (HALF - 2, DUPLICATE),
+                 (0, IN_ORDER), (HALF, IN_ORDER)]
+        end = script.stream(port, self.cycle + 40, tag, items, gap=3)
+        end = script.stream(port, end, neighbour, [(offset, IN_ORDER) for offset in range(4)], gap=1)
+        await self.bench.wait_cycle(end + COUNT_LAG)
+
+        reached = env.analyzer.snapshot(self.bench.arrivals(), self.cycle)
+        declared = sum(verdict.lost for verdict in reached.verdicts if verdict.flow == tag)
+        board.expect(declared > SAT32, f"the model declares {declared} lost cells, short of saturation")
+        words = await self.regs.table_read("STATS_LIVE", tag)
+        board.expect(words[4] == SAT32, f"lost counter after three largest skips: {words[4]:#010x}")
+        board.check_flow_stats(tag, words, reached)
+
+        # more loss at the ceiling, and d = -2**31 once more
+        items = [(HALF + 6, IN_ORDER), (HALF + 4, REORDERED), (6, IN_ORDER), (HALF + 7, BEYOND), (7, IN_ORDER)]
+        script.stream(port, self.cycle + 40, tag, items, gap=2)
+
+        await self.drain()
+        self.replay()
+        self.injector.check_schedule(board)
+        script.check_model(env.analyzer, board)
+        await check_receive_flows(self, [tag])
+        await check_receive_flows(self, [neighbour], {neighbour: 4})
+        row = []
+        for ident in range(NUM_PORT_COUNTERS):
+            value = await self.regs.table_read("PORT_LIVE", NUM_PORT_COUNTERS * port + ident, 2)
+            row.append(value[0] | (value[1] << 32))
+            board.check_port_counter(port, ident, row[-1], env.analyzer)
+        check_every_cell_classified(board, [row])
         await check_errors(self)
