@@ -188,7 +188,7 @@ parameter range below names the other sets. ``test_top_rx_classes`` sends
      - ``test_top_classes``, ``test_top_rx_classes``
    * - Sequence checker classes and lost counting, every window size
      - ``test_sequence_classes_and_lost``, ``test_lost_bits_shifted_out``,
-       ``test_conservation_invariant``
+       ``test_conservation_invariant``, ``test_lost_saturates``
      - ``test_top_classes``, ``test_top_rx_classes``, ``test_top_rx_corners``
    * - Misdelivery within the limit, aligned bursts, eight ports at line rate
      - ``test_misdelivered_counts_at_arrival_and_bank``
@@ -199,6 +199,10 @@ parameter range below names the other sets. ``test_top_rx_classes`` sends
      - ``test_top_latency``, ``test_top_time_steps``
    * - Steps applied while a first beat waits on ``tready``, cells held across
        three steps (corrected) and four (stale)
+     -
+     - ``test_top_time_steps``
+   * - The epoch counted from 255 to 0 in ``EPOCH``, in the epoch byte of a
+       cell and in the latency correction of cells that arrive after the wrap
      -
      - ``test_top_time_steps``
    * - Programmed start and stop whose firing cycles move with increment
@@ -478,6 +482,19 @@ Corner cases
      - In ``test_top_classes`` a cell and its copy are both held until more
        than ``WINDOW`` later cells have passed, so both are beyond the window.
        ``test_duplicate_of_lost_is_beyond`` covers the checker alone.
+   * - The lost counter saturated by the largest skips
+     - ``LostSaturates`` of ``test_top_rx_corners`` sends one flow three cells
+       that each skip 2^31 - 1 sequence numbers, the largest skip that is still
+       in order. A reordered cell, a duplicate and a cell at a distance of
+       -2^31, which is beyond the window, arrive between them. The lost counter
+       must read 2^32 - 1 after the third skip, and still after a short skip
+       and a fourth largest skip. The other counters and the window of the
+       flow, a second flow of the same bank and the counters of the receiving
+       port must equal the model. The conservation of cells is not checked for
+       the saturated flow, because its counter no longer holds every declared
+       loss. ``test_lost_saturates`` and
+       ``test_largest_skip_in_order_and_one_more_beyond`` cover the checker
+       alone at every window size.
    * - A misdelivered cell between back-to-back cells of one flow
      - In ``test_top_classes`` a flow on port 1 sends bursts of 24 back-to-back
        cells while cells of bank 0 are misrouted to port 1.
@@ -562,6 +579,16 @@ Corner cases
        the clear bound of the design manual (section Statistics), and each
        flow must then hold exactly the updates from some point on, with every
        update more than 80 cycles older than the clear wiped.
+   * - The epoch wrapping from 255 to 0
+     - ``EpochWrap`` of ``test_top_time_steps`` applies 252 steps before the
+       run and eight more during it, 64 cycles apart and each of its own
+       value. Cells of a port 0 flow stamped in epochs 253 to 255 are held in
+       the fabric until one to four steps later, so they arrive after the
+       wrap. The model must find a cell across the wrap at each distance from
+       1 to 4, and the flow's latency minimum, maximum and sum and the bank's
+       histogram must equal the model. ``TIME_LO``, ``TIME_HI`` and ``EPOCH``
+       are read after every step and must equal the model, with ``EPOCH``
+       going from 255 to 0.
    * - A whole port's flows due in one slot while their channel has no credit
      - In ``test_top_credits`` 32 flows on channel 2 fall due in the same cycle
        with four credits, and again while every return is held back. In
@@ -616,4 +643,7 @@ made of it. After the N-th consecutive starving cycle ``e`` it holds N in cycle
 ``e + 1``, which sets ``ERR.CREDIT_STARVED`` in that cycle. ``ERR`` reads the bit from
 cycle ``e + 2``, and ``irq_o`` with the bit unmasked is high from cycle ``e + 3``. The
 test observes ``irq_o`` because it shows the cycle directly, and it also polls
-``ERR`` around the first episode.
+``ERR`` around the first episode. The entry of the stale head is rewritten while
+its channel starves, and the model is given the write by the cycle in which its
+``TBL_CMD`` write is accepted, as in the scheduler hazard tests, so the cycle
+of the write follows the rule of the specification.
