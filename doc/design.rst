@@ -325,10 +325,8 @@ registered due) and the port allow. Otherwise it keeps the fields in the staged
 slot. The first-payload trailer term is computed one cycle later from the seed
 register. The builder gives ``free_beats_o``, the registered number of beats the
 port still has to present from the present cycle on (0 to 8), from which the
-scheduler forms paced dues. ``planned_free_o`` is kept for the builder's unit
-test only. A cell waiting in
-the staged slot is not counted, because no commit takes place while the slot is
-full.
+scheduler forms paced dues. A cell waiting in the staged slot is not counted,
+because no commit takes place while the slot is full.
 
 Formation
 ~~~~~~~~~

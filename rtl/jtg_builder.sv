@@ -25,7 +25,6 @@ module jtg_builder
     input  logic                             tx_tready_i,
     output logic                             accept_valid_o,
     output accept_info_t                     accept_o,
-    output cycle_t                           planned_free_o,
     output logic         [BeatCountBits-1:0] free_beats_o,
     output logic                             idle_o,
     output tx_event_t                        tx_event_o
@@ -35,7 +34,6 @@ module jtg_builder
   localparam int unsigned StampLsb = HdrEpochByte * 8;
   localparam int unsigned StampBits = EpochBits + TimeBits;
   localparam int unsigned LenFieldBits = 16;
-  localparam int unsigned PlanBits = BeatCountBits + 1;
   localparam int unsigned TimeHalf = TimeBits / 2;
   localparam int unsigned CycleHalf = CycleBits / 2;
   localparam int unsigned DueLimitLead = 3;
@@ -43,7 +41,6 @@ module jtg_builder
 
   typedef logic [BeatCountBits-1:0] beat_index_t;
   typedef logic [StampBits-1:0] stamp_t;
-  typedef logic [PlanBits-1:0] plan_offset_t;
   typedef logic [TimeHalf-1:0] time_half_t;
   typedef logic [CycleHalf-1:0] cycle_half_t;
 
@@ -172,19 +169,12 @@ module jtg_builder
   // scheduler and statistics reports
   cycle_t                                             slip_now;
   cycle_split_t                                       slip_q;
-  cycle_half_t                                        plan_high_plain_q;
-  cycle_half_t                                        plan_high_carry_q;
-  cycle_split_t                                       planned_free;
-  logic          [                  1:0][CycleHalf:0] plan_low_q;
-  logic                                               plan_ready_q;
   logic                                               accept_valid_q;
   logic          [                 15:0]              accept_flow_q;
   tx_event_t                                          tx_event_q;
   beat_index_t                                        new_beats;
   logic          [                  1:0]              plan_launch;
   beat_index_t   [                  1:0]              present_beats;
-  plan_offset_t  [                  1:0]              plan_offset;
-  logic          [                  1:0][CycleHalf:0] plan_low;
   beat_index_t                                        free_beats_q;
 
   assign accept = tx_valid_q && tx_tready_i;
@@ -429,15 +419,10 @@ module jtg_builder
     tail_q <= tail_d;
   end
 
-  // accept report and planning
-  // The port is free for a new first beat once the beats still to be sent
-  // in the next cycle have gone, which assumes the run cycle counts up by
-  // one per cycle. A staged cell that has not started is counted as if it
-  // started when the port frees.
-  // The low half is registered for both outcomes of tready, which arrives
-  // late from the link, and a registered tready picks one after the flops.
-  // The cell loaded in a cycle is not counted there, because the slot is
-  // still full in the cycle after, where no cell can be chosen.
+  // beats left to present
+  // The count is formed for both outcomes of tready, which arrives late from
+  // the link, and tready picks one in front of the flops. A staged cell is
+  // counted only when it launches in this cycle.
   always_comb begin
     for (int unsigned ready = 0; ready < 2; ready++) begin
       plan_launch[ready] = staged_valid_q && staged_due_ok_q
@@ -448,15 +433,10 @@ module jtg_builder
       end else if (tx_valid_q && !(last_q && ready == 1)) begin
         present_beats[ready] = beats_q - beat_q - beat_index_t'(ready);
       end
-      plan_offset[ready] = plan_offset_t'(1) + plan_offset_t'(present_beats[ready]);
-      if (staged_valid_q && !plan_launch[ready]) begin
-        plan_offset[ready] += plan_offset_t'(staged_cell.beats);
-      end
-      plan_low[ready] = {1'b0, run_cycle_i[CycleHalf-1:0]} + (CycleHalf + 1)'(plan_offset[ready]);
     end
   end
 
-  // slip and free cycle in halves, joined after the flops
+  // slip in halves, joined after the flops
   assign slip_now = run_cycle_i - due_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -465,10 +445,6 @@ module jtg_builder
       accept_flow_q <= '0;
       slip_q <= '0;
       tx_event_q <= '0;
-      plan_high_plain_q <= '0;
-      plan_high_carry_q <= '0;
-      plan_low_q <= '0;
-      plan_ready_q <= 1'b0;
       free_beats_q <= '0;
     end else begin
       accept_valid_q <= accept && first_q;
@@ -483,11 +459,7 @@ module jtg_builder
       tx_event_q.length <= length_q;
       tx_event_q.dropped <= 1'b0;
       tx_event_q.credit_overflow <= 1'b0;
-      plan_low_q <= plan_low;
-      plan_ready_q <= tx_tready_i;
       free_beats_q <= present_beats[tx_tready_i];
-      plan_high_plain_q <= run_cycle_i[CycleBits-1:CycleHalf];
-      plan_high_carry_q <= run_cycle_i[CycleBits-1:CycleHalf] + 1'b1;
     end
   end
 
@@ -506,14 +478,7 @@ module jtg_builder
   end
 
   assign tx_event_o = tx_event_q;
-  always_comb begin
-    {planned_free.carry, planned_free.low} = plan_low_q[plan_ready_q];
-    planned_free.high_plain = plan_high_plain_q;
-    planned_free.high_carry = plan_high_carry_q;
-  end
-
-  assign planned_free_o = cycle_join(planned_free);
-  assign free_beats_o   = free_beats_q;
+  assign free_beats_o = free_beats_q;
 
   // stream rules
   `JTG_ASSERT_STATIC(PortInRange, PORT < MaxPorts)

@@ -260,7 +260,6 @@ module jtg_top
     logic desc_ready;
     logic accept_valid;
     accept_info_t accept;
-    cycle_t planned_free;
     logic [BeatCountBits-1:0] free_beats;
     logic builder_idle;
     tx_event_t builder_tx_event;
@@ -324,7 +323,6 @@ module jtg_top
         .tx_tready_i   (tx_tready_i[p]),
         .accept_valid_o(accept_valid),
         .accept_o      (accept),
-        .planned_free_o(planned_free),
         .free_beats_o  (free_beats),
         .idle_o        (builder_idle),
         .tx_event_o    (builder_tx_event)
@@ -337,11 +335,6 @@ module jtg_top
     logic unused_sched_event;
 
     assign unused_sched_event = ^{sched_tx_event.cell_valid, sched_tx_event.length, sched_tx_event.credit_overflow};
-
-    // paced dues come from the free beats, and the planned cycle is left to the builder's test
-    logic unused_planned_free;
-
-    assign unused_planned_free = ^planned_free;
 
     always_comb begin
       tx_event = builder_tx_event;

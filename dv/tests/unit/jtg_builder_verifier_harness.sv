@@ -45,7 +45,6 @@ module jtg_builder_verifier_harness
     output logic                           accept_valid_o,
     output logic   [                 15:0] accept_flow_o,
     output cycle_t                         accept_slip_o,
-    output cycle_t                         planned_free_o,
     output logic   [    BeatCountBits-1:0] free_beats_o,
     output logic                           idle_o,
     output logic   [$bits(tx_event_t)-1:0] tx_event_o,
@@ -149,7 +148,6 @@ module jtg_builder_verifier_harness
       .tx_tready_i,
       .accept_valid_o,
       .accept_o    (accept),
-      .planned_free_o,
       .free_beats_o,
       .idle_o,
       .tx_event_o  (tx_event)

@@ -179,7 +179,6 @@ class Bench:
     transfers: list = field(default_factory=list)
     accepted: list = field(default_factory=list)
     presented_first: list = field(default_factory=list)
-    planned: dict = field(default_factory=dict)
     free_beats: list = field(default_factory=list)
     filling: Descriptor = None
     cells_sent: int = 0
@@ -254,7 +253,6 @@ class Bench:
         event = unpack(dut.rx_event_o.value.to_unsigned(), EVENT_FIELDS)
         if event["cell_valid"]:
             self.events.append((n, event))
-        self.planned[n] = (dut.planned_free_o.value.to_unsigned() - self.run_base) & MASK48
 
         # beats still to present from this cycle on
         expected_free = 0
@@ -351,7 +349,7 @@ class Bench:
             current[1].append((n, data, keep, last))
         return cells
 
-    def check_transmit(self, tready_always=False):
+    def check_transmit(self):
         cells = self.tx_cells()
         self.dut._log.info("transmit: %d cells, %d beats", len(cells), len(self.accepted))
         assert len(cells) == len(self.transfers), (len(cells), len(self.transfers))
@@ -386,9 +384,6 @@ class Bench:
                 header = header_bytes(desc.tag, desc.length, desc.seq, desc.channel,
                                       wait_time.epoch, wait_time.now + self.tx_corr)
                 assert seen == int.from_bytes(header, "little"), (index, wait)
-            if tready_always:
-                plan = self.planned[desc.cycle]
-                assert start == max(desc.due, desc.cycle + 2, plan), (index, start, plan)
             previous_end = beats[-1][0]
 
             # accept report and transmit event one cycle later
@@ -525,7 +520,7 @@ async def test_every_length_back_to_back(dut):
                 flow=rng.randrange(1 << 16), tag=own_tag(bench, rng), length=length,
                 seq=rng.getrandbits(32), channel=rng.randrange(8), due_lead=rng.choice([0, 1, 2])))
     await bench.run_until_idle()
-    bench.check_transmit(tready_always=True)
+    bench.check_transmit()
 
     # back to back: each first beat right after the last beat of the cell before
     cells = bench.tx_cells()
@@ -736,7 +731,7 @@ async def run_across(dut, boundary):
             flow=index, tag=own_tag(bench, rng), length=rng.choice(LENGTHS), seq=rng.getrandbits(32),
             channel=rng.randrange(8), due_lead=lead))
     await bench.run_until_idle()
-    bench.check_transmit(tready_always=True)
+    bench.check_transmit()
     assert any(desc.cycle < crossing and desc.due >= crossing + 4 for desc in bench.transfers)
     assert any(desc.cycle >= crossing for desc in bench.transfers)
 
