@@ -141,24 +141,37 @@ module jtg_sched_select
     return placed_first;
   endfunction
 
-  // holding movers of this cycle: eligible now, no eligible earlier cell of the channel
-  hold_set_t mover;
+  // holding movers: eligible, no eligible earlier cell of the channel
+  localparam int unsigned NextItems = HoldItems + 1;
 
-  always_comb begin
-    for (int index = 0; index < HoldItems; index++) begin
-      mover[index] = eligible_now[ViewHold+index];
-      for (int other = 0; other < HoldItems; other++) begin
-        if (other != index && eligible_now[ViewHold+other] &&
-            channel_of[ViewHold+other] == channel_of[ViewHold+index] &&
+  function automatic logic [NextItems-1:0] holding_movers(
+      view_set_t eligible, view_set_t [ViewItems-1:0] order, channel_t [ViewItems-1:0] channel,
+      logic [HoldingEntries-1:0][HoldingEntries-1:0] older);
+    logic [NextItems-1:0] movers;
+    for (int index = 0; index < NextItems; index++) begin
+      movers[index] = eligible[ViewHold+index];
+      for (int other = 0; other < NextItems; other++) begin
+        if (other != index && eligible[ViewHold+other] &&
+            channel[ViewHold+other] == channel[ViewHold+index] &&
             !precedes(
-                ViewHold + index, ViewHold + other, ahead, hold_older_i
+                ViewHold + index, ViewHold + other, order, older
             )) begin
-          mover[index] = 1'b0;
+          movers[index] = 1'b0;
         end
       end
     end
-  end
+    return movers;
+  endfunction
 
+  // The cell in F1 is placed only in the next cycle, so it is masked out of this cycle's
+  // movers. The order stage already gives it no eligible-now bit.
+  hold_set_t mover;
+  logic [NextItems-1:0] next_mover;
+
+  assign mover = hold_set_t'(holding_movers(
+      eligible_now & ~(view_set_t'(1) << ViewForming), ahead, channel_of, hold_older_i
+  ));
+  assign next_mover = holding_movers(eligible_next, ahead, channel_of, hold_older_i);
   assign move_item_o = mover;
 
   always_comb begin
@@ -172,26 +185,6 @@ module jtg_sched_select
         move_o[channel_of[ViewHold+index]]      = 1'b1;
         move_flow_o[channel_of[ViewHold+index]] = flow_of[ViewHold+index];
         move_due_o[channel_of[ViewHold+index]]  = due_of[ViewHold+index];
-      end
-    end
-  end
-
-  // movers of the next cycle, among these cells and the cell in F1
-  localparam int unsigned NextItems = HoldItems + 1;
-
-  logic [NextItems-1:0] next_mover;
-
-  always_comb begin
-    for (int index = 0; index < NextItems; index++) begin
-      next_mover[index] = eligible_next[ViewHold+index];
-      for (int other = 0; other < NextItems; other++) begin
-        if (other != index && eligible_next[ViewHold+other] &&
-            channel_of[ViewHold+other] == channel_of[ViewHold+index] &&
-            !precedes(
-                ViewHold + index, ViewHold + other, ahead, hold_older_i
-            )) begin
-          next_mover[index] = 1'b0;
-        end
       end
     end
   end
