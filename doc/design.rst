@@ -237,10 +237,13 @@ replacement never exist together, so that one pair is not compared.
 
 Eligibility is registered twice per item, ``due <= t + 3`` (eligible in ``t + 1``)
 and ``due <= t + 4`` (eligible in ``t + 2``), against the registers ``now + 3`` and
-``now + 4``, which count up with the run cycle. Ties are not compared. The select
-stage resolves them from static facts: the wheel head wins a tie within its
-channel, an earlier placed holding entry wins within the holding set, and the
-lower channel wins across channels.
+``now + 4``, which count up with the run cycle. A tie sets neither order bit of a
+pair. For the successor, the equality found from the compressor outputs clears the
+other item's bit on a tie and completes the successor's eligibility test, so no
+compare decides a tie. The select stage resolves ties from static facts: the wheel
+head wins a tie within its channel, an earlier placed holding entry wins within the
+holding set, every holding entry wins over the cell placed in the select cycle and
+that cell over the cell in F1, and the lower channel wins across channels.
 
 Select stage
 ~~~~~~~~~~~~
@@ -286,6 +289,13 @@ specification counts it. A return in ``c - 1`` first counts in ``C(c + 1)``, as
 specified. The load at run start is seen only in its own cycle, so the flag of
 that cycle does not predict it. No commit can follow in the next cycle, because
 the start sequencer forms every enabled flow first.
+
+``credit_next_ok`` takes ``CREDIT_INIT`` as it stands in ``c - 2``. A write of 0
+that lands in ``c - 1`` leaves it set, so the select stage of ``c - 1`` may still
+pick that channel. The counter meets the new ceiling in ``c - 1``, is set to 0 and
+counts a credit overflow, and the commit in ``c``, which does not test credit
+again, still takes the cell with ``C(c) = 0``. This breaks the emission rule and is
+listed in the known issues.
 
 Commit stage
 ~~~~~~~~~~~~
@@ -386,7 +396,9 @@ it was selectable in ``c + 1`` through the holding-set prediction of the select
 stage, and it can be committed in ``c + 2``. Its own delta and formation fields are
 in the flop arrays at the end of ``c + 1``, which is when its commit in ``c + 2``
 reads them. A flow enabled by a write performed in ``w`` gets
-``I_0 = w + 2 + offset``, added in ``w`` and registered. The cell uses the
+``I_0 = w + 2 + offset``. The write registers ``w`` and the offset, and the sum
+is added in the enable's formation slot, where the order stage compares it as a
+three-operand sum, and registered for F1. The cell uses the
 formation slot of ``w + 1`` and is placed in ``w + 3``. A commit in ``w + 1``,
 whether it chooses or drops, takes that slot, so the cell then uses the slot of
 ``w + 2`` and is placed in ``w + 4``, as the specification states. One formation
@@ -577,7 +589,13 @@ in at most three consecutive cycles (a successor, an enabled first cell and the
 next successor), so the wait is short. The write also zeroes the flow's slip counters. The builder
 reports a first beat accepted in ``w`` in ``w + 1``, and the zeroing waits for that
 report's update, so the cell is counted before the zeroing. The enable holds a
-single flow. During the run, it is formed within two cycles of its write. An
+single flow. During the run, it is formed within two cycles of its write. A
+second write to the flow of a pending enable waits like any other write. The
+first cell is formed from the first write's entry and placed, and the second
+write, performed from the cycle after that formation slot on, finds the flow
+linked and marks it stale. That cell is dropped at its choice and, if the flow is
+still enabled, replaced from the second entry with the dropped cell's ideal time
+and due. An
 enable performed during the start waits for the end of the sequencer, and so
 does the next flow write. The read port serves the commit, then the run start
 sequencer, then an enable's formation, then a software read, which waits for a
