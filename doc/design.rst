@@ -277,25 +277,25 @@ predicted credit flags.
 
 Credit is not used in the order stage, and the select stage uses exactly
 ``C(c) > 0``. A commit in ``c`` requires that no commit took place in ``c - 1``,
-so ``chosen(c - 1) = 0`` and ``C(c) = min(C(c - 1) + returned(c - 2), CREDIT_INIT)``,
-or ``CREDIT_INIT`` after a load in ``c - 1``. The credit manager registers the zero
-test of this value as ``credit_next_ok`` at the end of ``c - 2``. It is set when
-``CREDIT_INIT`` is not zero and either its present next-cycle flag (which
-includes ``chosen(c - 2)`` and the return of ``c - 3``) is set or the sideband
-transfer of ``c - 2`` returns a nonzero count to that port and channel. A load
-decided in ``c - 2`` sets it from ``CREDIT_INIT``. A return transferred in ``c - 2``,
-between the order and select stages, is therefore counted exactly when the
-specification counts it. A return in ``c - 1`` first counts in ``C(c + 1)``, as
-specified. The load at run start is seen only in its own cycle, so the flag of
-that cycle does not predict it. No commit can follow in the next cycle, because
-the start sequencer forms every enabled flow first.
+so ``chosen(c - 1) = 0`` and ``C(c) = min(C(c - 1) + returned(c - 2), K(c - 1))``,
+where ``K(c - 1)`` is ``CREDIT_INIT`` as it stands in ``c - 1``, or ``K(c - 1)``
+itself after a load in ``c - 1``. Because ``min(x, K) > 0`` exactly when both are
+above zero, the flag is formed in two parts. The credit manager registers the
+first at the end of ``c - 2``. It is set when its present next-cycle flag (which
+includes ``chosen(c - 2)``, the return of ``c - 3`` and the ceiling of ``c - 2``)
+is set, when the sideband transfer of ``c - 2`` returns a nonzero count to that
+port and channel, or when a load is decided in ``c - 2``. In ``c - 1`` the
+manager ands that register with the zero test of the ceiling as it stands then,
+and the result is ``credit_next_ok``. A write of ``CREDIT_INIT`` that lands in
+``c - 1`` is therefore seen by the select stage of ``c - 1``. A write of 0 keeps
+the channel out of that selection, and a write from 0 to a nonzero value lets a
+return of ``c - 2`` be chosen in ``c``. The commit does not test credit again.
 
-``credit_next_ok`` takes ``CREDIT_INIT`` as it stands in ``c - 2``. A write of 0
-that lands in ``c - 1`` leaves it set, so the select stage of ``c - 1`` may still
-pick that channel. The counter meets the new ceiling in ``c - 1``, is set to 0 and
-counts a credit overflow, and the commit in ``c``, which does not test credit
-again, still takes the cell with ``C(c) = 0``. This breaks the emission rule and is
-listed in the known issues.
+A return transferred in ``c - 2``, between the order and select stages, is
+counted exactly when the specification counts it. A return in ``c - 1`` first
+counts in ``C(c + 1)``, as specified. The load at run start is seen only in its
+own cycle, so the flag of that cycle does not predict it. No commit can follow in
+the next cycle, because the start sequencer forms every enabled flow first.
 
 Commit stage
 ~~~~~~~~~~~~

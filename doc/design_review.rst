@@ -287,7 +287,9 @@ head, a run stop in mid-choice, a flow write performed in the commit cycle and
 a ``RESYNC`` load between select and commit through it, and found the
 committed cell equal to the emission rule's in each. Rows C1 to C3 are the
 faults it showed in the text. Row C4 gives the next pointers, which the
-requirements place in SRAM and which stay in flip-flops.
+requirements place in SRAM and which stay in flip-flops. Row C5 was found
+later by a top-level run that wrote ``CREDIT_INIT`` during traffic, and its fix
+was reviewed as a change of the manual's credit paragraph before the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -337,6 +339,16 @@ requirements place in SRAM and which stay in flip-flops.
        default size. The design manual gives the reason that no RAM
        organization serves.
      - ``make synth-unit UNIT=jtg_sched_links``
+   * - C5
+     - The predicted credit flag took ``CREDIT_INIT`` as it stood in ``c - 2``.
+       A write of 0 landing in ``c - 1`` set the counter to 0 in that cycle,
+       while the select stage still picked the channel, so the commit in ``c``
+       took a cell with ``C(c) = 0`` and counted a second overflow.
+     - high
+     - The credit manager ands its registered flag with the zero test of the
+       ceiling in ``c - 1`` and no longer tests the ceiling of ``c - 2``, so the
+       flag is exactly ``C(c) > 0`` for any write of ``CREDIT_INIT``.
+     - ``test_top_credits`` (``CeilingWrites``), ``test_credit`` (unit)
 
 
 Statistics reserved slots
