@@ -276,20 +276,23 @@ predicted credit flags.
    registered as the selection.
 
 Credit is not used in the order stage, and the select stage uses exactly
-``C(c) > 0``. A commit in ``c`` requires that no commit took place in ``c - 1``,
-so ``chosen(c - 1) = 0`` and ``C(c) = min(C(c - 1) + returned(c - 2), K(c - 1))``,
-where ``K(c - 1)`` is ``CREDIT_INIT`` as it stands in ``c - 1``, or ``K(c - 1)``
-itself after a load in ``c - 1``. Because ``min(x, K) > 0`` exactly when both are
-above zero, the flag is formed in two parts. The credit manager registers the
-first at the end of ``c - 2``. It is set when its present next-cycle flag (which
-includes ``chosen(c - 2)``, the return of ``c - 3`` and the ceiling of ``c - 2``)
-is set, when the sideband transfer of ``c - 2`` returns a nonzero count to that
-port and channel, or when a load is decided in ``c - 2``. In ``c - 1`` the
-manager ands that register with the zero test of the ceiling as it stands then,
-and the result is ``credit_next_ok``. A write of ``CREDIT_INIT`` that lands in
+``C(c) > 0``. A commit in ``c`` requires that no commit took place in ``c - 1``
+(a drop is no commit), so ``chosen(c - 1) = 0`` and
+``C(c) = min(C(c - 1) + returned(c - 2), K(c - 1))``, where ``K(c - 1)`` is
+``CREDIT_INIT`` as it stands in ``c - 1``. When ``c - 1`` is a load cycle (the
+``LOAD`` phase of a resynchronization), ``C(c) = K(c - 1)``. Because
+``min(x, K) > 0`` exactly when both are above zero, the flag is formed in two
+parts. The credit manager registers the first at the end of ``c - 2``. It is set
+when the counter's next value ``C(c - 1)`` is not zero (after the choice and
+return of ``c - 2`` and the ceiling of ``c - 2``, or after a load in ``c - 2``),
+when the sideband transfer of ``c - 2`` returns a nonzero count to that port and
+channel, or when ``c - 1`` is a load cycle. In ``c - 1`` the manager ands that
+register with the zero test of the ceiling as it stands then, and the result is
+``credit_next_ok``. A write of ``CREDIT_INIT`` that reaches the credit manager in
 ``c - 1`` is therefore seen by the select stage of ``c - 1``. A write of 0 keeps
 the channel out of that selection, and a write from 0 to a nonzero value lets a
-return of ``c - 2`` be chosen in ``c``. The commit does not test credit again.
+return of ``c - 2`` be chosen in ``c``. The commit does not test credit again,
+and the starvation timer keeps testing the counter, not this flag.
 
 A return transferred in ``c - 2``, between the order and select stages, is
 counted exactly when the specification counts it. A return in ``c - 1`` first
