@@ -474,9 +474,11 @@ With ``C(c)`` the value used by a choice in cycle ``c``,
 ``C(c + 1) = C(c) - chosen(c) + returned(c - 1)``, where ``returned(c - 1)`` is the
 count of a transfer in cycle ``c - 1``. If the sum exceeds ``CREDIT_INIT``, the counter
 is set to ``CREDIT_INIT``, the port's ``CREDIT_OVERFLOW`` counter counts one and the
-sticky error ``ERR.CREDIT_OVERFLOW`` is set. Counters are loaded with ``CREDIT_INIT``
-at run start and at the load step of a resynchronization. A write to
-``CREDIT_INIT`` changes only the ceiling until then.
+sticky error ``ERR.CREDIT_OVERFLOW`` is set, also when the sum exceeds a ceiling
+just lowered by a write. Counters are loaded with ``CREDIT_INIT`` at run start and
+at the load step of a resynchronization, and a return that would be applied in a
+load cycle is discarded. A write to ``CREDIT_INIT`` changes only the ceiling until
+then.
 
 A channel starves in a cycle when it has an offer and its counter is zero. Its timer
 counts consecutive starving cycles and is cleared by any cycle that is not. When the
@@ -851,7 +853,7 @@ write.
      - Set by
    * - 0
      - ``CREDIT_OVERFLOW``
-     - a return above the initial value
+     - a counter sum above ``CREDIT_INIT``
    * - 1
      - ``CREDIT_STARVED``
      - a starvation timeout
