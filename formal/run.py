@@ -121,8 +121,9 @@ def main():
     build = Path(sys.argv[1]).resolve()
     build.mkdir(parents=True, exist_ok=True)
     # the jobs with the most tasks are the largest proofs, so they start first
-    files = sorted(FORMAL.glob("*.sby"), key=lambda path: (-len(tasks(path)), path.name))
-    jobs = [job for path in files for job in tasks(path)]
+    found = {path: tasks(path) for path in FORMAL.glob("*.sby")}
+    files = sorted(found, key=lambda path: (-len(found[path]), path.name))
+    jobs = [job for path in files for job in found[path]]
     if not jobs:
         sys.exit("formal: no .sby file in formal/")
     workers = len(os.sched_getaffinity(0))
