@@ -49,7 +49,6 @@ COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 KILLS = ("failed", "sim_error")
 # only tests listed in dv/known_failing.txt failed, as they do without a mutant
 PASSES = ("passed", "known_failing")
-SIM = "verilator"
 RUN_LIMIT_S = 3600  # a whole pytest call: builds and all runs of one mutant
 PROOF_LIMIT_S = 1800
 
@@ -87,13 +86,13 @@ def tests_of(row):
     return row["test"].replace(",", " ").split()
 
 
-def run_tests(tests, rtl, folder):
-    """Runs the test modules on the simulator; returns the outcomes of the cases."""
+def run_tests(tests, rtl, folder, sim):
+    """Runs the test modules on the simulator sim; returns the outcomes of the cases."""
     sim_dir = folder / "sim"
     if sim_dir.exists():
         shutil.rmtree(sim_dir)
     # one compiler cache for every copy, since most of each model is unchanged
-    env = dict(os.environ, RTL_DIR=str(rtl), JTG_SIMS=SIM, JTG_TESTS=" ".join(tests),
+    env = dict(os.environ, RTL_DIR=str(rtl), JTG_SIMS=sim, JTG_TESTS=" ".join(tests),
                JTG_BUILD_DIR=str(sim_dir), JTG_FIRST_SET="1",
                CCACHE_DIR=os.environ.get("CCACHE_DIR", str(WORK / "ccache")))
     env.pop("JTG_COVERAGE", None)
@@ -134,12 +133,12 @@ def apply(row, folder):
     return None
 
 
-def passed_cases(junit):
-    """Test modules whose cases on the simulator in a JUnit file all passed."""
+def passed_cases(junit, sim):
+    """Test modules whose cases on the simulator sim in a JUnit file all passed."""
     import xml.etree.ElementTree as ET
     outcomes = {}
     for case in ET.parse(junit).getroot().iter("testcase"):
-        found = re.search(rf"\[(?:\w+/)*(test_\w+)-{re.escape(SIM)}-", case.get("name", ""))
+        found = re.search(rf"\[(?:\w+/)*(test_\w+)-{re.escape(sim)}-", case.get("name", ""))
         if found:
             skipped = case.find("skipped")
             # an expected failure is a case whose only failures are listed ones
@@ -185,7 +184,7 @@ def weight(test):
     return (not re.search(r"^TOPLEVEL\s*=", text, re.M), int(limit.group(1)) if limit else 0)
 
 
-def run_mutant(row):
+def run_mutant(row, sim):
     """Returns killed, survived (its tests ran and passed) or error, and a detail."""
     folder = WORK / row["id"]
     folder.mkdir(parents=True, exist_ok=True)
@@ -195,7 +194,7 @@ def run_mutant(row):
     error = apply(row, folder)
     if error:
         return "error", error
-    outcomes = run_tests(tests, folder / "rtl", folder)
+    outcomes = run_tests(tests, folder / "rtl", folder, sim)
     if any(outcome in KILLS for outcome in outcomes):
         return "killed", f"killed by {' '.join(tests)}"
     detail = f"{' '.join(tests)}: {', '.join(sorted(set(outcomes)))} (log {folder / 'pytest.log'})"
@@ -217,8 +216,6 @@ def main():
                         help="JUnit file of a run of the same tests on that simulator")
     parser.add_argument("units", nargs="*")
     args = parser.parse_args()
-    global SIM
-    SIM = args.sim
     if not args.units:
         print("run_mutants: no unit named")
         print("0 killed, 0 survived, 0 waived, 0 proved")
@@ -240,7 +237,7 @@ def main():
     def baseline(test):
         folder = WORK / "baseline" / test
         folder.mkdir(parents=True, exist_ok=True)
-        return test, folder, run_tests([test], RTL_DIR, folder)
+        return test, folder, run_tests([test], RTL_DIR, folder, args.sim)
 
     good_tests = set()
     tests = sorted({test for row in chosen for test in tests_of(row)})
@@ -248,7 +245,7 @@ def main():
         if not args.baseline.is_file():
             print(f"run_mutants: no baseline results {args.baseline}")
             return 1
-        good_tests = passed_cases(args.baseline) & set(tests)
+        good_tests = passed_cases(args.baseline, args.sim) & set(tests)
         tests = [test for test in tests if test not in good_tests]
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for test, folder, outcomes in pool.map(baseline, tests):
@@ -263,7 +260,7 @@ def main():
         tests = set(tests_of(row))
         if tests - good_tests:
             return row, "error", f"{' '.join(sorted(tests - good_tests))} fails without a mutant"
-        return (row, *run_mutant(row))
+        return (row, *run_mutant(row, args.sim))
 
     # mutants whose tests build the whole top or run long start first
     ordered = sorted(chosen, key=lambda row: max(map(weight, tests_of(row)), default=(False, 0)),
