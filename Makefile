@@ -149,13 +149,16 @@ COV_DIR := $(BUILD)/coverage
 COV_SIM := $(BUILD)/sim/verilator-coverage
 COV_FIRST_SET ?= 1
 COV_PREBUILD ?= 3
+# C++ level of the model's fast files in the coverage builds
+COV_OPT ?= -O1
 coverage:
 	@rm -rf $(COV_DIR); mkdir -p $(COV_DIR)/src/dv $(COV_SIM)
 	@find $(COV_SIM) -name coverage.dat -delete
 	@cp -r $(ROOT)/rtl $(COV_DIR)/src/; cp -r $(ROOT)/dv/tb $(COV_DIR)/src/dv/
 	@cd $(ROOT); ls dv/tb/*.sv >> $(COV_DIR)/src/rtl/$(TOP).f
 	@rc=0; export JTG_COVERAGE=1 JTG_SIMS=verilator JTG_FIRST_SET=$(COV_FIRST_SET) \
-	  JTG_BUILD_DIR=$(BUILD)/sim RTL_DIR=$(COV_DIR)/src/rtl JTG_PREBUILD=$(COV_PREBUILD); \
+	  JTG_BUILD_DIR=$(BUILD)/sim RTL_DIR=$(COV_DIR)/src/rtl JTG_PREBUILD=$(COV_PREBUILD) \
+	  JTG_COVERAGE_OPT=$(COV_OPT); \
 	prebuild=; if [[ $(COV_PREBUILD) -gt 0 ]]; then \
 	  $(PYTHON) $(ROOT)/dv/runner.py --prebuild > $(COV_DIR)/prebuild.log 2>&1 & prebuild=$$!; fi; \
 	$(PYTHON) -m pytest $(ROOT)/dv/runner.py $(PYTEST_OPTS) --dist load \

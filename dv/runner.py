@@ -50,6 +50,7 @@ Environment (make sets it; defaults in brackets):
   JTG_BUILD_DIR  where builds and runs go [build/sim]
   JTG_TESTS_DIR  where test modules are found [dv/tests]
   JTG_COVERAGE   1: Verilator only, with line and user coverage
+  JTG_COVERAGE_OPT  C++ optimization level of the coverage builds (-O1) [-Os]
   JTG_FIRST_SET  1: only the first parameter set of each module
   JTG_FIRST_SET_SIMS  simulators that run only the first parameter set []
   JTG_LONG       skip: leave out the LONG_SETS, only: run nothing else []
@@ -126,6 +127,7 @@ WAVES = os.environ.get("WAVES") == "1"
 NETLIST = os.environ.get("JTG_NETLIST") or None
 NETLIST_CONFIG = os.environ.get("JTG_NETLIST_CONFIG") or None
 LONG = os.environ.get("JTG_LONG", "")
+COVERAGE_OPT = os.environ.get("JTG_COVERAGE_OPT") or None
 
 
 class FlowError(Exception):
@@ -372,12 +374,34 @@ def digest(parts, files):
 
 def verilator_build_args():
     # C++ at Verilator's own optimisation levels (-Os for the model's fast
-    # path); never -march=native, the binaries stay portable
+    # path) unless a coverage level is given; never -march=native, the
+    # binaries stay portable
     args = ["--assert", "--x-assign", "unique", "--x-initial", "unique",
             "--verilate-jobs", str(nproc())]
     if COVERAGE:
         args += ["--coverage-line", "--coverage-user"]
     return args
+
+
+def verilator_runner():
+    from cocotb_tools import runner as cocotb_runner
+
+    if not (COVERAGE and COVERAGE_OPT):
+        return cocotb_runner.Verilator()
+
+    class LeveledVerilator(cocotb_runner.Verilator):
+        # The level goes to make as OPT_FAST, the fast files' own variable:
+        # given in CFLAGS it would reach the large slow files as well, which
+        # build fastest unoptimized. The make call is the second command of
+        # cocotb 2.1.0's build.
+        def _build_command(self):
+            commands = super()._build_command()
+            if commands[1][:1] != ["make"]:
+                raise FlowError(f"cocotb's Verilator build changed: {commands[1][:1]} is not make")
+            commands[1].append(f"OPT_FAST={COVERAGE_OPT}")
+            return commands
+
+    return LeveledVerilator()
 
 
 _BUILT = {}  # build folder -> None (built) or the error text
@@ -417,6 +441,7 @@ def _build_locked(case, bdir):
     team = case.sim != "verilator"
     tool_files = [SIM_TEAM] if team else controls
     key = digest([case.sim, case.top, params, defines, COVERAGE, WAVES, verilator_build_args(),
+                  COVERAGE and COVERAGE_OPT,
                   [str(d) for d in incdirs]],
                  sources + includes + tool_files)
     stamp = bdir / "build.stamp"
@@ -444,7 +469,7 @@ def _build_locked(case, bdir):
             os.environ.setdefault("OBJCACHE", "ccache")
             os.environ.setdefault("CCACHE_DIR", str(BUILD_DIR / "ccache"))
         try:
-            cocotb_runner.Verilator().build(
+            verilator_runner().build(
                 sources=[cocotb_runner.VerilatorControlFile(c) for c in controls] + sources,
                 includes=incdirs, parameters=params, defines=defines,
                 build_args=verilator_build_args(),
