@@ -167,21 +167,22 @@ Verification
        its nine tasks took 100 s to 269 s of processor time, of the 900 s that
        ``make formal`` allows each process, and up to 740 s of wall time beside
        coverage (``make formal`` in an eight-core CI run).
-   * - A CI run on two cores likely takes two hours or more
+   * - A CI run on two cores has not been timed
      - A run on two cores of a machine loaded with other work, with two jobs,
        took 557 s for lint, 1,341 s for the simulator's tests, 11 s for
        elaboration and 1,545 s for formal, in which no proof task took more
        than 179 s of processor time of its 900 s limit. Coverage had run 13 of
        its 41 cases after 40 minutes when the run was stopped, so the
-       coverage and mutant steps were not timed there, and the whole run may
-       not end within the two hours that CI allows. In the eight-core CI run
-       on the split choice, coverage took 13,964 s of processor time, so on
-       two cores it alone needs about two hours. Its Verilator builds of the
-       2-, 4- and 8-port designs took 907 s, 1,319 s and 1,997 s there, and
-       ``test_sched_long`` on Verilator 1,928 s against 339 s on the team
-       simulator. The mutants have since moved to the team simulator (144 s
-       and 510 s of processor time in that run, against 495 s of wall time on
-       Verilator before).
+       coverage and mutant steps were not timed there. In the eight-core CI
+       run on the split choice, coverage took 13,964 s of processor time,
+       most of it in the Verilator builds of the 2-, 4- and 8-port designs.
+       With the fast C++ of the coverage models at ``-O1``, ``make coverage
+       COV_PREBUILD=0`` alone on three cores took 1,739 s and 4,331 s of
+       processor time. With the other steps' processor times of the CI run
+       (lint 720 s, tests 2,886 s, elaboration 8 s, formal 2,515 s, mutants
+       510 s), a two-core run needs about 11,000 s of processor time, so
+       about 5,500 s if both cores stay busy, inside the two hours that CI
+       allows but not measured.
    * - No wait bound of one cell is proved
      - The emission rule lets every cell due no later than a waiting one go
        first, and a gap below one cycle gives a flow many such cells in a row,

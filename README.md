@@ -122,8 +122,10 @@ long sets are the 512-flow sets of `test_sched` and `test_sched_long`.
 On six cores or more the CI run starts `make coverage` after lint and runs it
 beside the simulator's tests, elaboration and formal, to save time. Coverage
 builds its Verilator designs three at a time beside its cases, the largest
-design first (`COV_PREBUILD`). Its workers take the unit cases first, while
-those builds run, and then the top-level cases, each longest first by their
+design first (`COV_PREBUILD`). Its models compile their fast C++ files at
+`-O1` (`COV_OPT`) in place of Verilator's `-Os`, and their slow files
+unoptimized, as Verilator leaves them. Its workers take the unit cases
+first, while those builds run, and then the top-level cases, each longest first by their
 time limits. On fewer cores every step runs alone. The mutants run on the
 simulator, with the test step's results as their baseline, after coverage
 has ended, and those of the top-level and long tests start first. Every check
@@ -136,7 +138,9 @@ simulator's tests 626 s (137 cases), elaboration 25 s and formal 1,165 s,
 with coverage (41 cases) taking 2,163 s beside them, then mutants 144 s.
 Coverage took 13,964 s of processor time, more than every other step
 together, most of it in the Verilator builds of the 2-, 4- and 8-port
-designs and in `test_sched_long`.
+designs and in `test_sched_long`. With the models' fast files at `-O1`,
+`make coverage COV_PREBUILD=0` alone on three cores took 1,739 s and 4,331 s
+of processor time for the same 41 cases and the same coverage figures.
 
 Parameters are `NUM_PORTS` (2, 4, 8), `FLOWS_PER_PORT` (64 to 512) and `WINDOW`
 (32, 64, 128). The default is 8, 512 and 64.
