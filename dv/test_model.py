@@ -261,6 +261,36 @@ def test_credit_overflow_clamps():
     assert emitter.credit_overflow[0] == [41]
 
 
+def saturated_emitter(credit):
+    """Four flows on channel 0 that keep the port choosing in every second cycle."""
+    emitter = make_emitter(credit=credit)
+    set_profile(emitter, 0, Profile(length=64, a=cycles(2)))
+    for flow in range(4):
+        emitter.write_flow(flow, FlowConfig(enable=True, tag=flow, start_offset=flow))
+    emitter.schedule_start(0)
+    return emitter
+
+
+def test_ceiling_write_clamps_the_next_counter():
+    n0 = 32
+    # a write of 0 standing from cycle b still lets b choose, and C(b + 1) is 0
+    for landing, last in ((20, 20), (21, 20)):
+        emitter = saturated_emitter(credit=100)
+        emitter.schedule_credit_init(n0 + landing, 0, 0, 0)
+        emitter.run_until(n0 + 40)
+        assert [choice.cycle - n0 for choice in emitter.choices][-1] == last
+        assert emitter.credits_at(n0 + landing + 1, 0)[0] == 0
+        assert emitter.credit_overflow[0] == [n0 + landing]
+    # a write from 0 in the cycle after a transfer still counts that return
+    for landing, chosen, overflows in ((21, [22, 24], []), (22, [], [21])):
+        emitter = saturated_emitter(credit=0)
+        emitter.add_return(n0 + 20, 0, 0, 2)
+        emitter.schedule_credit_init(n0 + landing, 0, 0, 3)
+        emitter.run_until(n0 + 40)
+        assert [choice.cycle - n0 for choice in emitter.choices] == chosen
+        assert [cycle - n0 for cycle in emitter.credit_overflow[0]] == overflows
+
+
 def test_on_off_profile():
     emitter = make_emitter()
     set_profile(emitter, 0, Profile(kind=KIND_ON_OFF, length=64, a=cycles(2), b=cycles(10), burst=3))

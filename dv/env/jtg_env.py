@@ -212,6 +212,13 @@ class JtgTest(uvm_test):
         await self.regs.write("CREDIT_INIT", value, port=port, channel=channel)
         self.model.credit_init[port][channel] = value
 
+    async def write_credit_init(self, port: int, channel: int, value: int) -> int:
+        """A CREDIT_INIT write that meets traffic, given to the model as the ceiling from the cycle in which
+        BVALID of the write is first asserted. Returns that cycle."""
+        bvalid = await self.regs.write("CREDIT_INIT", value, port=port, channel=channel)
+        self.model.schedule_credit_init(bvalid, port, channel, value)
+        return bvalid
+
     async def set_starve_timeout(self, port: int, channel: int, value: int):
         await self.regs.write("STARVE_TIMEOUT", value, port=port, channel=channel)
         self.model.starve_timeout[port][channel] = value

@@ -262,6 +262,7 @@ class Emitter:
         self.pending_writes = []
         self.pending_commands = []
         self.pending_profile_writes = []
+        self.pending_ceilings = []
         self.order = 0
 
         # inputs per cycle
@@ -339,6 +340,10 @@ class Emitter:
                 return performed
         return None
 
+    def schedule_credit_init(self, cycle: int, port: int, channel: int, value: int) -> None:
+        """A CREDIT_INIT write that is the ceiling from cycle on, so it clamps C(cycle + 1)."""
+        self.pending_ceilings.append((cycle, port, channel, value))
+
     def add_return(self, cycle: int, port: int, channel: int, count: int) -> None:
         self.returns.setdefault(cycle, []).append((port, channel, count))
 
@@ -385,6 +390,9 @@ class Emitter:
 
         for when, index, profile in [entry for entry in self.pending_profile_writes if entry[0] == cycle]:
             self.shadow[index] = profile
+
+        for when, port_index, channel, value in [entry for entry in self.pending_ceilings if entry[0] == cycle]:
+            self.credit_init[port_index][channel] = value
 
         if cycle in self.pending_applies:
             self.active, self.shadow = self.shadow, [replace(profile) for profile in self.shadow]
