@@ -109,9 +109,10 @@ Timing and area
 Function
 --------
 
-One functional fault of the current build is known. Every failing case found
-by the tests and proofs has been fixed, and ``dv/known_failing.txt`` lists no
-test, because no test of the suite reaches this one.
+One functional fault of the current build is known. Every other failing case
+found by the tests and proofs has been fixed. ``dv/known_failing.txt`` lists
+``CeilingWrites`` of ``test_top_credits`` and
+``test_credit_next_ok_ceiling_writes`` of ``test_credit``, which show this one.
 
 .. list-table::
    :header-rows: 1
@@ -138,11 +139,14 @@ Verification
      - ``test_top_rx_misdelivery`` runs eight ports and 512 flows with ``WINDOW``
        32, 64 and 128. ``test_top_rx_snapshot`` runs the default configuration
        with ``WINDOW`` 64 only.
-   * - Meetings of a software write with credit traffic are not tested at the top
-     - A ``CREDIT_INIT`` or ``RESYNC`` write in the cycle of a return, a choice or
-       a sideband transfer for a quiescing port is covered by ``test_credit``
-       only. The model takes a ``CREDIT_INIT`` write at once, so a top-level test
-       would write it only while no run is active.
+   * - A ``RESYNC`` write that meets credit traffic is not tested at the top
+     - A ``RESYNC`` write in the cycle of a return, a choice or a sideband
+       transfer for a quiescing port is covered by ``test_credit`` only.
+   * - The cycle in which a ``CREDIT_INIT`` write takes effect is not specified
+     - The model takes the new ceiling from the cycle in which ``BVALID`` of
+       the write is first asserted, so it clamps the counter of the next cycle.
+       ``CeilingWrites`` of ``test_top_credits`` depends on that cycle, because
+       it places its writes against single choices and returns.
    * - ``ERR.SLOW_OVERRUN`` is raised only with four ports
      - With two ports, one port misdelivering at line rate stays within what the
        bank takes, so the two-port set of ``test_top_errors`` does not mask or

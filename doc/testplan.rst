@@ -600,6 +600,19 @@ Corner cases
        from two credits, and around the ``LOAD`` cycle with and without a drain
        phase. ``credit_next_ok_o`` of every cycle without a choice is compared
        with the model's counter of the next cycle, here and in the random test.
+   * - A ``CREDIT_INIT`` write that meets a choice in flight
+     - ``CeilingWrites`` of ``test_top_credits`` writes 0 to the ceiling of a
+       channel that port 0 chooses in every second cycle, twelve times at
+       shifting phases, so that writes land in ``c``, ``c - 1`` and ``c - 2`` of
+       a commit. On port 1 it writes 3 to a ceiling of 0 in each cycle from one
+       before to three after a return's transfer, and it lowers a ceiling below
+       the counter twice. Cells, the ``CREDIT_OVERFLOW`` port counter, ``ERR``
+       and the counters must equal the model, and the model must show that
+       each of these writes met what it was aimed at.
+       ``test_credit_next_ok_ceiling_writes`` of ``test_credit`` writes random
+       ceilings to and from 0 beside returns and choices and compares
+       ``credit_next_ok_o`` with the model's counter of the next cycle in every
+       cycle without a choice.
    * - A due and the run cycle on both sides of 2^47 and 2^48
      - ``test_due_across_2_47`` and ``test_due_across_2_48`` of
        ``test_builder_verifier`` start the run cycle 90 cycles before each

@@ -38,17 +38,25 @@ module jtg_credit_harness
   credit_t credit_count[NUM_PORTS][NumChannels];
   resync_phase_e resync_phase[NUM_PORTS];
 
+  // inputs and outputs in separate blocks, as the early flag depends on the ceiling
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       drain_time[p] = drain_time_i[p];
       consume_channel[p] = consume_channel_i[p];
       offer[p] = offer_i[p];
+      for (int ch = 0; ch < NumChannels; ch++) begin
+        credit_init[p][ch] = credit_init_i[p][ch];
+        starve_timeout[p][ch] = starve_timeout_i[p][ch];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
       credit_ok_o[p] = credit_ok[p];
       credit_next_ok_o[p] = credit_next_ok[p];
       resync_phase_o[p] = resync_phase[p];
       for (int ch = 0; ch < NumChannels; ch++) begin
-        credit_init[p][ch] = credit_init_i[p][ch];
-        starve_timeout[p][ch] = starve_timeout_i[p][ch];
         credit_count_o[p][ch] = credit_count[p][ch];
       end
     end

@@ -112,15 +112,18 @@ class Bench:
 
     credit_next_ok_o of cycle c is compared with the counter that the model
     gives for cycle c + 1, on every channel not chosen in c, unless c loads
-    at run start or a ceiling changed its zero test between c - 1 and c.
+    at run start or, without exact_ceiling, a ceiling changed its zero test
+    between c - 1 and c.
     """
 
-    def __init__(self, dut, ports):
+    def __init__(self, dut, ports, exact_ceiling=False):
         self.dut = dut
         self.model = Model(ports)
         self.cycle = 0
         self.init_zero = None
-        self.seen = {"overflow": 0, "starved": 0, "resync": 0, "empty": 0, "next": 0, "early": 0}
+        self.exact_ceiling = exact_ceiling
+        self.seen = {"overflow": 0, "starved": 0, "resync": 0, "empty": 0, "next": 0, "early": 0,
+                     "ceiling": 0}
 
     async def start(self):
         dut = self.dut
@@ -146,7 +149,6 @@ class Bench:
 
         # outputs of cycle c
         ok = dut.credit_ok_o.value.to_unsigned()
-        next_ok = dut.credit_next_ok_o.value.to_unsigned()
         counts = unpack(dut.credit_count_o.value.to_unsigned(), CREDIT_BITS, ports * CHANNELS)
         phases = unpack(dut.resync_phase_o.value.to_unsigned(), 2, ports)
         quiesce = dut.quiesce_o.value.to_unsigned()
@@ -180,6 +182,9 @@ class Bench:
             dut.credit_tdata_i.value = (count << 8) | (port << 3) | channel
         dut.credit_tvalid_i.value = int(transfer is not None)
         self.seen["resync"] += sum(inputs["resync"])
+        # the early flag tests the ceiling of this cycle after its flop
+        await Timer(1, unit="ps")
+        next_ok = dut.credit_next_ok_o.value.to_unsigned()
 
         # early flag against the counter of cycle c + 1
         start_load = inputs["running"] and not model.running
@@ -189,12 +194,14 @@ class Bench:
             for ch in range(CHANNELS):
                 if start_load or inputs["consume"][index] == ch:
                     continue
-                if self.init_zero is None or init_zero[index][ch] != self.init_zero[index][ch]:
+                changed = self.init_zero is None or init_zero[index][ch] != self.init_zero[index][ch]
+                if changed and not self.exact_ceiling:
                     continue
                 flat = index * CHANNELS + ch
                 expected = port.count[ch] > 0
                 assert (next_ok >> flat) & 1 == expected, f"credit_next_ok {index}.{ch} in {cycle}"
                 self.seen["next"] += 1
+                self.seen["ceiling"] += changed
                 self.seen["early"] += expected and not (ok >> flat) & 1
         self.init_zero = init_zero
         self.cycle += 1
@@ -241,7 +248,41 @@ async def test_credit_model(dut):
         idle = [random.random() < 0.3 for _ in range(ports)]
         await bench.step(dict(running=running, init=ceilings, timeout=timeouts, drain=drains,
                               consume=consume, transfer=transfer, offer=offer, resync=resync, idle=idle))
-    assert all(seen.values()), seen
+    assert all(value for name, value in seen.items() if name != "ceiling"), seen
+
+
+@cocotb.test()
+async def test_credit_next_ok_ceiling_writes(dut):
+    """credit_next_ok_o against C(c + 1) > 0 in every cycle while ceilings are written to and from 0."""
+    ports = int(dut.NUM_PORTS.value)
+    bench = Bench(dut, ports, exact_ceiling=True)
+    await bench.start()
+    model = bench.model
+    seen = bench.seen
+    ceilings = [[random.choice([0, 2]) for _ in range(CHANNELS)] for _ in range(ports)]
+    await bench.step(quiet_inputs(ports, ceilings, running=False))
+    await bench.step(quiet_inputs(ports, ceilings))
+    rises = falls = 0
+    for cycle in range(3000):
+        ceilings = [row[:] for row in ceilings]
+        for index in range(ports):
+            for ch in range(CHANNELS):
+                if random.random() < 0.1:
+                    ceilings[index][ch] = random.choice([0, 0, 1, 2, 3, 9])
+        consume = []
+        for index, port in enumerate(model.ports):
+            choices = [ch for ch in range(CHANNELS) if port.count[ch] > 0]
+            consume.append(random.choice(choices) if choices and random.random() < 0.5 else None)
+        transfer = None
+        if random.random() < 0.6:
+            transfer = (random.randrange(ports), random.randrange(CHANNELS), random.choice([0, 1, 1, 2, 5]))
+        counts = [port.count[:] for port in model.ports]
+        await bench.step(dict(quiet_inputs(ports, ceilings), consume=consume, transfer=transfer))
+        for index, port in enumerate(model.ports):
+            for ch in range(CHANNELS):
+                rises += counts[index][ch] == 0 and port.count[ch] > 0
+                falls += counts[index][ch] > 0 and port.count[ch] == 0 and consume[index] != ch
+    assert seen["ceiling"] > 100 and rises and falls, (seen, rises, falls)
 
 
 @cocotb.test()
