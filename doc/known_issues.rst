@@ -109,23 +109,9 @@ Timing and area
 Function
 --------
 
-One functional fault of the current build is known. Every other failing case
-found by the tests and proofs has been fixed. ``dv/known_failing.txt`` lists
-``CeilingWrites`` of ``test_top_credits`` and
-``test_credit_next_ok_ceiling_writes`` of ``test_credit``, which show this one.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Issue
-     - Reason
-   * - A cell can be chosen on a channel whose ``CREDIT_INIT`` has just been
-       written to 0
-     - The select stage uses the credit flag registered from the old value, and
-       the commit does not test credit again. When the write lands in the cycle
-       before a commit of that channel, the counter is set to 0 in that cycle and
-       the commit still takes the cell, so the credit manager's assertion
-       ``ConsumeNeedsCredit`` fails (Jasmine-TG design, section Select stage).
+No functional fault of the current build is known. Every failing case found
+by the tests and proofs has been fixed, and ``dv/known_failing.txt`` lists no
+test.
 
 Verification
 ------------

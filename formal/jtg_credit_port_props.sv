@@ -117,14 +117,11 @@ module jtg_credit_port_props
     end
 
     // the next counter when this cycle has no choice, against the early flag
-    // registered one cycle before, while the ceiling keeps its zero test
     assign next_nonzero = (credit_init_i[ch] != '0)
         && ((phase_o == ResyncLoad) || ((sum_t'(count_q) + returned) != '0));
 
     `JTG_PROVE(CreditCountMatches, count_o[ch] == count_q)
-    `JTG_PROVE(CreditNextOkMatches,
-               load_i || ((credit_init_i[ch] == '0) != (ceiling_q == '0))
-               || (credit_next_ok_o[ch] == next_nonzero))
+    `JTG_PROVE(CreditNextOkMatches, load_i || (credit_next_ok_o[ch] == next_nonzero))
     `JTG_PROVE(CreditCountWithinInit, count_o[ch] <= ceiling_q)
     `JTG_PROVE(CreditOkMatches, credit_ok_o[ch] == (count_o[ch] != '0))
     `JTG_PROVE(CreditTimerMatches, (timer[ch] == streak_q) && (reported[ch] == fired_q))

@@ -148,9 +148,9 @@ module jtg_credit_port
 
     // zero test one cycle ahead, for a cycle that follows one without a choice
     // The return of this cycle's transfer is counted here, one cycle before
-    // the counter applies it.
-    assign next_ok_d = (init_value != '0) && (load_next || ok_d
-        || (transfer_valid_i && transfer_channel_i == channel_t'(ch)));
+    // the counter applies it. The ceiling is tested after the flop instead,
+    // because a write that lands next cycle already clamps the counter then.
+    assign next_ok_d = load_next || ok_d || (transfer_valid_i && transfer_channel_i == channel_t'(ch));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -222,25 +222,13 @@ module jtg_credit_port
   end
 
   assign credit_ok_o      = ok_q;
-  assign credit_next_ok_o = next_ok_q;
+  assign credit_next_ok_o = next_ok_q & ~init_zero;
   assign count_o          = count_q;
   assign overflow_o       = overflow_q;
   assign starved_o        = starved_q;
 
-  // The early flag is checked only where the ceiling kept its zero test,
-  // because a write to CREDIT_INIT while idle is seen one cycle later.
-`ifndef SYNTHESIS
-  logic [NumChannels-1:0] init_zero_last_q;
-
-  always_ff @(posedge clk_i) begin
-    init_zero_last_q <= init_zero;
-  end
-`endif
-
   // handshakes and invariants
-  `JTG_ASSERT(NextOkPredictsOk,
-              !consume_valid_i && !load_i && init_zero == init_zero_last_q |=> ok_q == $past
-              (next_ok_q))
+  `JTG_ASSERT(NextOkPredictsOk, !consume_valid_i && !load_i |=> ok_q == $past(credit_next_ok_o))
   `JTG_ASSERT(ConsumeNeedsCredit, consume_valid_i |-> ok_q[consume_channel_i])
   `JTG_ASSERT(NoConsumeWhileQuiesced, consume_valid_i |-> !quiesce_q)
   `JTG_ASSERT(QuiesceMatchesPhase, quiesce_q == (phase_q != ResyncIdle))
