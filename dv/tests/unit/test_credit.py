@@ -112,16 +112,14 @@ class Bench:
 
     credit_next_ok_o of cycle c is compared with the counter that the model
     gives for cycle c + 1, on every channel not chosen in c, unless c loads
-    at run start or, without exact_ceiling, a ceiling changed its zero test
-    between c - 1 and c.
+    at run start.
     """
 
-    def __init__(self, dut, ports, exact_ceiling=False):
+    def __init__(self, dut, ports):
         self.dut = dut
         self.model = Model(ports)
         self.cycle = 0
         self.init_zero = None
-        self.exact_ceiling = exact_ceiling
         self.seen = {"overflow": 0, "starved": 0, "resync": 0, "empty": 0, "next": 0, "early": 0,
                      "ceiling": 0}
 
@@ -194,9 +192,7 @@ class Bench:
             for ch in range(CHANNELS):
                 if start_load or inputs["consume"][index] == ch:
                     continue
-                changed = self.init_zero is None or init_zero[index][ch] != self.init_zero[index][ch]
-                if changed and not self.exact_ceiling:
-                    continue
+                changed = self.init_zero is not None and init_zero[index][ch] != self.init_zero[index][ch]
                 flat = index * CHANNELS + ch
                 expected = port.count[ch] > 0
                 assert (next_ok >> flat) & 1 == expected, f"credit_next_ok {index}.{ch} in {cycle}"
@@ -255,7 +251,7 @@ async def test_credit_model(dut):
 async def test_credit_next_ok_ceiling_writes(dut):
     """credit_next_ok_o against C(c + 1) > 0 in every cycle while ceilings are written to and from 0."""
     ports = int(dut.NUM_PORTS.value)
-    bench = Bench(dut, ports, exact_ceiling=True)
+    bench = Bench(dut, ports)
     await bench.start()
     model = bench.model
     seen = bench.seen
