@@ -472,10 +472,13 @@ There is one credit counter per port and channel, with a programmed initial valu
 
 With ``C(c)`` the value used by a choice in cycle ``c``,
 ``C(c + 1) = C(c) - chosen(c) + returned(c - 1)``, where ``returned(c - 1)`` is the
-count of a transfer in cycle ``c - 1``. If the sum exceeds ``CREDIT_INIT``, the counter
-is set to ``CREDIT_INIT``, the port's ``CREDIT_OVERFLOW`` counter counts one and the
-sticky error ``ERR.CREDIT_OVERFLOW`` is set, also when the sum exceeds a ceiling
-just lowered by a write. Counters are loaded with ``CREDIT_INIT`` at run start and
+count of a transfer in cycle ``c - 1``. If the sum exceeds ``CREDIT_INIT`` as it
+stands in cycle ``c``, the counter is set to ``CREDIT_INIT`` and the sticky error
+``ERR.CREDIT_OVERFLOW`` is set, also when the sum exceeds a ceiling just lowered by
+a write. The port's ``CREDIT_OVERFLOW`` counter counts one for each cycle in which
+any of its channels overflows. A ``CREDIT_INIT`` write whose ``BVALID`` is first
+asserted in cycle ``b`` is the ceiling from cycle ``b`` on, so it first clamps
+``C(b + 1)``. Counters are loaded with ``CREDIT_INIT`` at run start and
 at the load step of a resynchronization, and a return that would be applied in a
 load cycle is discarded. A write to ``CREDIT_INIT`` changes only the ceiling until
 then.

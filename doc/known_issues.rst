@@ -128,11 +128,6 @@ Verification
    * - A ``RESYNC`` write that meets credit traffic is not tested at the top
      - A ``RESYNC`` write in the cycle of a return, a choice or a sideband
        transfer for a quiescing port is covered by ``test_credit`` only.
-   * - The cycle in which a ``CREDIT_INIT`` write takes effect is not specified
-     - The model takes the new ceiling from the cycle in which ``BVALID`` of
-       the write is first asserted, so it clamps the counter of the next cycle.
-       ``CeilingWrites`` of ``test_top_credits`` depends on that cycle, because
-       it places its writes against single choices and returns.
    * - ``ERR.SLOW_OVERRUN`` is raised only with four ports
      - With two ports, one port misdelivering at line rate stays within what the
        bank takes, so the two-port set of ``test_top_errors`` does not mask or

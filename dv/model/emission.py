@@ -570,7 +570,9 @@ class Emitter:
                 ceiling = self.credit_init[port_index][channel]
                 if value > ceiling:
                     value = ceiling
-                    self.credit_overflow[port_index].append(cycle)
+                    # the port counts one overflow a cycle, whatever its channels
+                    if cycle not in self.credit_overflow[port_index][-1:]:
+                        self.credit_overflow[port_index].append(cycle)
                 port.credits[channel] = value
             self.credit_history[port_index][cycle + 1] = list(port.credits)
 
