@@ -238,6 +238,10 @@ unit_gparams = $(filter $(foreach n,$(unit_params_$(1)),-G$(n)=%),$(call gparams
 # flow settings of a single unit
 unit_flow_jtg_sched_wheel := POST_MACRO_PLACE_TCL=$(ROOT)/syn/macro_tracks.tcl \
   PRE_GLOBAL_ROUTE_TCL=$(ROOT)/syn/macro_keepout.tcl
+# units whose outputs are nearly all register outputs get a second hold
+# repair after the clock tree, with no cap on its buffers
+unit_flow_jtg_sched_queue := POST_CTS_TCL=$(ROOT)/syn/hold_repair.tcl
+unit_flow_jtg_sched_hold := POST_CTS_TCL=$(ROOT)/syn/hold_repair.tcl
 
 pnr: pnr-synth pnr-layout pnr-report
 
