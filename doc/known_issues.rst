@@ -68,20 +68,26 @@ Timing and area
        wheel's ``scan_live_q``, and -233.8 ps by the estimate, from the same
        register to a partial product of the random gap in the formation
        (``u_sched.u_form.f1_part_low_q``).
-   * - The queue and the holding set miss hold at the fast corner in layout
-     - On the RTL of 596ea36, ``make pnr PNR_UNIT=jtg_sched_queue`` leaves 13
-       endpoints with negative hold slack at the fast corner, worst -18.2 ps
+   * - The queue and the holding set need a hold repair of their own
+     - Nearly every output of these units comes straight from a register, and
+       at the fast corner each such output needs several hold buffers to meet
+       the port's minimum output delay. With the common settings, hold repair
+       stopped at its cap of a fifth of the cell count (946 and 1,154 cells
+       after synthesis) after the clock tree and again after global routing,
+       and the endpoints still missing hold kept none of their buffers. On the
+       RTL of 596ea36 ``make pnr PNR_UNIT=jtg_sched_queue`` then left 13
+       outputs with negative hold slack at the fast corner, worst -18.2 ps
        from ``wheel_q`` to ``link_wheel_flow_o``, and ``make pnr
-       PNR_UNIT=jtg_sched_hold`` leaves 157, worst -29.0 ps from ``channel_q``
-       to ``channel_o``. Each worst path runs from a register through an
-       inverter and an output buffer to the port, against the port's minimum
-       output delay, and the ten worst endpoints of each unit are output
-       ports. In both units hold repair stops at its buffer limit, which
-       scales with the unit's cell count (946 and 1,154 cells after
-       synthesis), with such paths still failing. No other unit laid out on
-       f2cab9c or 596ea36 reaches that limit. Setup is met at both corners and hold at the slow corner, the
-       router leaves no fault and both routed netlists are proved equal to the
-       RTL (``make pnr-equiv``). The layouts use the common settings.
+       PNR_UNIT=jtg_sched_hold`` left 157, worst -29.0 ps from ``channel_q``
+       to ``channel_o``, none of them with a hold buffer. The repair did work
+       on the fast corner and on the output ports. No other unit laid out on
+       f2cab9c or 596ea36 reached the cap. A second hold repair after the
+       clock tree without the cap (``syn/hold_repair.tcl``, given to these two
+       units alone) adds 430 and 921 buffers, and both units then meet both
+       corners (Jasmine-TG, section Layout), worst hold slack 17.7 ps and
+       17.1 ps at the fast corner. The holding set grows from 282 um2 to
+       336 um2. Both routed netlists are proved equal to the RTL (``make
+       pnr-equiv``).
    * - The register files' pin access needs settings of the wheel's own
      - Each register file has its 210 signal pins in one M4 column, 24 nm from
        the macro's own M4 supply straps, so an M4-M5 via dropped onto a pin

@@ -173,11 +173,11 @@ either corner.
 | `jtg_sched_form` | 23,356 | 4,865 | 142.7 | 29.4 | 596.4 | 21.6 | 0 | 0 | proved | 596ea36 |
 | `jtg_sched_profile` | 10,702 | 2,889 | 403.6 | 44.8 | 727.8 | 39.1 | 0 | 0 | proved | 09f3c36 |
 | `jtg_sched_slip` | 1,534 | 645 | 516.3 | 42.0 | 1,433.4 | 16.2 | 0 | 0 | proved | f2cab9c |
-| `jtg_sched_queue` | 2,119 | 265 | 809.6 | 69.5 | 929.8 | **-18.2** | 0 | 0 | proved | 596ea36 |
+| `jtg_sched_queue` | 2,197 | 270 | 808.1 | 70.0 | 929.2 | 17.7 | 0 | 0 | proved | 596ea36 |
 | `jtg_sched_links` | 10,230 | 1,169 | 588.3 | 128.2 | 819.9 | 49.0 | 0 | 0 | proved | 09f3c36 |
 | `jtg_sched_order` | 63,658 | 6,963 | 241.0 | 50.2 | 1,074.5 | 36.1 | 0 | 0 | proved | 596ea36 |
 | `jtg_sched_select` | 8,889 | 995 | 219.5 | 71.8 | 649.3 | 16.1 | 0 | 0 | proved | 596ea36 |
-| `jtg_sched_hold` | 2,440 | 282 | 1,467.1 | 69.1 | 1,652.2 | **-29.0** | 0 | 0 | proved | 596ea36 |
+| `jtg_sched_hold` | 2,949 | 336 | 1,468.3 | 68.5 | 1,650.9 | 17.1 | 0 | 0 | proved | 596ea36 |
 | `jtg_sched_fields` | 14,374 | 2,046 | 60.0 | 41.2 | 554.1 | 40.6 | 0 | 0 | proved | 596ea36 |
 | `jtg_sched_wheel` | 32,464 | 19,924 | 228.4 | 54.6 | 680.7 | 25.8 | 0 | 0 | proved | c681627 |
 
@@ -201,9 +201,8 @@ slip table, whose RTL is the same on f2cab9c and 596ea36, and an unused
 descriptor type was taken out of the common package, so every other row holds
 for 596ea36 as well. The order stage (50,519 cells by `make pnr-synth
 PNR_UNIT=jtg_sched_order`) is past the 40,000 cells of one layout and still
-routes clean. The queue and the holding set miss hold at the fast corner on
-paths from a register to an output port, and are recorded as the common
-settings leave them (see the known issues).
+routes clean. The queue and the holding set were laid out again with a hold
+repair of their own (below) on a later commit whose RTL is that of 596ea36.
 
 The random gap logic (`jtg_sched_gap`) has no register of its own and is
 instantiated in the formation, so it is laid out as part of `jtg_sched_form`,
@@ -230,7 +229,25 @@ every pin on M4 and climbs to M5 beyond the band. With the common settings
 alone the router dropped its M4-M5 vias onto the pins, and their pads and
 minimum-area patches came too close to the straps (see the known issues).
 The wheel's row and the rows of f2cab9c and 596ea36 were measured with
-`PNR_CORES=3 SYNTH_THREADS=3`.
+`PNR_CORES=3 SYNTH_THREADS=3`, but for the queue and the holding set, which
+were measured with `PNR_CORES=1 SYNTH_THREADS=1`.
+
+The queue and the holding set drive nearly every output straight from a
+register. Against the minimum output delay of the port budget, such a path
+needs 130.2 ps at the fast corner, about 30 ps more than the clock tree, the
+register and the output buffer give, so each of these outputs takes several
+hold buffers. Hold repair adds at most a fifth of the unit's cell count in
+buffers, and in these small units (946 and 1,154 cells after synthesis) it
+reached that cap both after the clock tree and after global routing. The
+endpoints still missing hold at that point kept none of their buffers. With
+the common settings alone, 13 and 157 outputs then missed hold at the fast
+corner after routing, worst -18.2 ps and -29.0 ps (`make pnr` on the RTL of
+596ea36), and every one of them was without a hold buffer. The Makefile gives
+both units a hook of their own (`unit_flow_jtg_sched_queue`,
+`unit_flow_jtg_sched_hold`): after the clock tree `syn/hold_repair.tcl`
+repairs hold once more, with the common margin (`HOLD_SLACK_MARGIN`) and no
+cap on the buffers. It adds 430 and 921 buffers, and the holding set grows
+from 282 um2 to 336 um2, 79 % of its core.
 
 The synthesis netlist of the whole top at the smallest configuration is run
 by `make netlist-test` in the simulator, in four states from X, with the PDK's
