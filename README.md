@@ -162,7 +162,7 @@ either corner.
 
 | Unit | Cells | Area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted | Routed netlist equal to RTL | RTL revision |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `jtg_builder` | 11,396 | 1,597 | 194.8 | 33.5 | 895.6 | 10.7 | 0 | 0 | proved | 09f3c36 |
+| `jtg_builder` | 10,837 | 1,526 | 202.9 | 38.2 | 928.5 | 14.9 | 0 | 0 | proved | 1e6ac46 |
 | `jtg_verifier` | 14,391 | 2,048 | 809.0 | 32.0 | 1,011.7 | 11.7 | 0 | 0 | proved | 09f3c36 |
 | `jtg_checker` | 26,907 | 5,150 | 653.5 | 27.0 | 1,596.4 | 28.6 | 0 | 0 | proved | 34c9e3b |
 | `jtg_slowpath` | 11,506 | 1,647 | 1,172.4 | 30.4 | 1,526.4 | 14.1 | 0 | 0 | proved | 34c9e3b |
@@ -176,7 +176,7 @@ either corner.
 | `jtg_sched_queue` | 2,197 | 270 | 808.1 | 70.0 | 929.2 | 17.7 | 0 | 0 | proved | 596ea36 |
 | `jtg_sched_links` | 10,230 | 1,169 | 588.3 | 128.2 | 819.9 | 49.0 | 0 | 0 | proved | 09f3c36 |
 | `jtg_sched_order` | 63,658 | 6,963 | 241.0 | 50.2 | 1,074.5 | 36.1 | 0 | 0 | proved | 596ea36 |
-| `jtg_sched_select` | 8,889 | 995 | 219.5 | 71.8 | 649.3 | 16.1 | 0 | 0 | proved | 596ea36 |
+| `jtg_sched_select` | 8,889 | 995 | 219.5 | 71.8 | 649.3 | 16.1 | 0 | 0 | proved | 1e6ac46 |
 | `jtg_sched_hold` | 2,949 | 336 | 1,468.3 | 68.5 | 1,650.9 | 17.1 | 0 | 0 | proved | 596ea36 |
 | `jtg_sched_fields` | 14,374 | 2,046 | 60.0 | 41.2 | 554.1 | 40.6 | 0 | 0 | proved | 596ea36 |
 | `jtg_sched_wheel` | 32,464 | 19,924 | 228.4 | 54.6 | 680.7 | 25.8 | 0 | 0 | proved | c681627 |
@@ -204,6 +204,13 @@ PNR_UNIT=jtg_sched_order`) is past the 40,000 cells of one layout and still
 routes clean. The queue and the holding set were laid out again with a hold
 repair of their own (below) on a later commit whose RTL is that of 596ea36.
 
+On 1e6ac46 the builder no longer has its planned free cycle
+(`planned_free_o`), which no unit read, and the select stage forms the holding
+movers of both cycles with one function. Both units were laid out again on
+that commit, and the select stage gave the same figures as on 596ea36. From
+596ea36 to 1e6ac46 no other unit changed (the top only lost the wire of the
+removed output), so every other row holds for 1e6ac46 as well.
+
 The random gap logic (`jtg_sched_gap`) has no register of its own and is
 instantiated in the formation, so it is laid out as part of `jtg_sched_form`,
 between the formation's registers, and has no row. The formation arrays
@@ -229,8 +236,9 @@ every pin on M4 and climbs to M5 beyond the band. With the common settings
 alone the router dropped its M4-M5 vias onto the pins, and their pads and
 minimum-area patches came too close to the straps (see the known issues).
 The wheel's row and the rows of f2cab9c and 596ea36 were measured with
-`PNR_CORES=3 SYNTH_THREADS=3`, but for the queue and the holding set, which
-were measured with `PNR_CORES=1 SYNTH_THREADS=1`.
+`PNR_CORES=3 SYNTH_THREADS=3`. The queue and the holding set were measured
+with `PNR_CORES=1 SYNTH_THREADS=1`, and the rows of 1e6ac46 with
+`PNR_CORES=2 SYNTH_THREADS=2`.
 
 The queue and the holding set drive nearly every output straight from a
 register. Against the minimum output delay of the port budget, such a path
