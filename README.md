@@ -172,7 +172,7 @@ either corner.
 | `jtg_slowpath` | 11,506 | 1,647 | 1,172.4 | 30.4 | 1,526.4 | 14.1 | 0 | 0 | proved | 34c9e3b |
 | `jtg_stats` | 64,118 | 17,817 | 378.0 | 29.2 | 955.4 | 17.8 | 0 | 0 | proved | 34c9e3b |
 | `jtg_control` | 22,605 | 2,886 | 1,393.7 | 44.7 | 1,594.7 | 31.8 | 0 | 0 | proved | 09f3c36 |
-| `jtg_credit` | 7,398 | 886 | 975.6 | 49.1 | 1,014.4 | 10.8 | 0 | 0 | proved | 09f3c36 |
+| `jtg_credit` | 7,306 | 880 | 716.5 | 35.2 | 895.1 | 12.1 | 0 | 0 | proved | f010013 |
 | `jtg_timebase` | 6,128 | 888 | 669.1 | 55.0 | 1,307.4 | 12.4 | 0 | 0 | proved | 09f3c36 |
 | `jtg_sched_form` | 23,356 | 4,865 | 142.7 | 29.4 | 596.4 | 21.6 | 0 | 0 | proved | 596ea36 |
 | `jtg_sched_profile` | 10,702 | 2,889 | 403.6 | 44.8 | 727.8 | 39.1 | 0 | 0 | proved | 09f3c36 |
@@ -214,6 +214,11 @@ movers of both cycles with one function. Both units were laid out again on
 that commit, and the select stage gave the same figures as on 596ea36. From
 596ea36 to 1e6ac46 no other unit changed (the top only lost the wire of the
 removed output), so every other row holds for 1e6ac46 as well.
+
+On f010013 the credit manager's predicted credit flag takes the zero test of
+the ceiling after its register (Jasmine-TG design, section Select stage), and
+the credit manager was laid out again on that commit. No other unit with a row
+changed from 1e6ac46 to f010013.
 
 The random gap logic (`jtg_sched_gap`) has no register of its own and is
 instantiated in the formation, so it is laid out as part of `jtg_sched_form`,
