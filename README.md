@@ -309,7 +309,7 @@ budgets of 30 % of the cycle each.
 | `jtg_builder` | 9,337 | 0 | 1,420 | -93.3 | 3.9 | input `tx_corr_i` to the stamp sum `stamp_time_q`, 40 cells | -1,023.1, from the scheduler's run cycle register to the slip `slip_q` | `make synth-unit UNIT=jtg_builder` |
 | `jtg_verifier` | 12,277 | 0 | 1,832 | 454.6 | 75.3 | `in_cell_q` to `crc_q` | 523.4 | `make synth-unit UNIT=jtg_verifier` |
 | `jtg_timebase` | 3,744 | 0 | 691 | 315.3 | 458.8 | input `arm_i` to an event's `low_reached_q` | 394.1 | `make synth-unit UNIT=jtg_timebase` |
-| `jtg_credit` | 23,378 | 0 | 3,013 | 394.6 | 366.0 | `return_channel_q` to a port's `next_ok_q` | 450.0 | `make synth-unit UNIT=jtg_credit` |
+| `jtg_credit` | 23,597 | 0 | 3,024 | 107.9 | 274.6 | input `port_idle_i` to a port's drain counter `drain_q`, 29 cells | 450.0 (before the ceiling test moved) | `make synth-unit UNIT=jtg_credit` on f010013 |
 | `jtg_control` | 39,747 | 0 | 5,414 | 982.4 | 646.3 | input `stats_table_rsp_i` to the table read data | 222.2 | `make synth-unit UNIT=jtg_control` |
 | `jtg_checker` | 8,930 | 14 | 4,865 | 328.7 | 101.6 | slow-path queue head to the write address of the own-port queue | 23.3 | `make synth-unit UNIT=jtg_checker` |
 | `jtg_slowpath` | 42,431 | 0 | 6,146 | 126.7 | 128.0 | stage read pointer to `move_record_q` | 464.2 | `make synth-unit UNIT=jtg_slowpath` |
