@@ -16,19 +16,20 @@ software is [sw/jtg_regs.h](sw/jtg_regs.h).
 
 The block is not released. Every unit and feature of the requirements is
 built and runs at the top level, and no data corruption or hang is known, but
-a release also needs the stated clock and a clean layout of every unit, and
-two of those checks fail. [doc/known_issues.rst](doc/known_issues.rst) lists
-them with their best figures:
+a release also needs the stated clock, and that check fails.
+[doc/known_issues.rst](doc/known_issues.rst) lists it with its best figures:
 
 * The 384 MHz clock by the timing report. One port's flow scheduler, with its
   choice split into order, select and commit stages, meets the clock by the
   synthesis estimate (+33 ps) and misses by 840.9 ps by the timing report, in
   the wheel's scan (`make synth-unit UNIT=jtg_sched`). Every other unit meets
-  the clock on its own by the synthesis estimate.
-* A clean layout of every unit. With the split choice, the scheduler's queue
-  and holding set miss hold at the fast corner by up to 29.0 ps (`make pnr`).
-  Every other unit, the wheel and the order and select stages included, is
-  laid out with no fault and positive slack at both corners.
+  the clock on its own by the synthesis estimate. The whole design misses by
+  42.2 ps by the estimate and by 2,386.7 ps by the timing report (`make
+  synth`).
+
+Every unit is laid out with no router fault and positive slack at both
+corners, and every routed netlist is proved equal to its RTL (`make pnr`,
+`make pnr-equiv`, table under Layout). The scheduler is laid out by its parts.
 
 A release is stated here once `make pnr` passes for every unit and `make
 synth` meets the clock.
