@@ -171,22 +171,18 @@ Verification
        its nine tasks took 100 s to 269 s of processor time, of the 900 s that
        ``make formal`` allows each process, and up to 740 s of wall time beside
        coverage (``make formal`` in an eight-core CI run).
-   * - A CI run on two cores has not been timed
-     - A run on two cores of a machine loaded with other work, with two jobs,
-       took 557 s for lint, 1,341 s for the simulator's tests, 11 s for
-       elaboration and 1,545 s for formal, in which no proof task took more
-       than 179 s of processor time of its 900 s limit. Coverage had run 13 of
-       its 41 cases after 40 minutes when the run was stopped, so the
-       coverage and mutant steps were not timed there. In the eight-core CI
-       run on the split choice, coverage took 13,964 s of processor time,
-       most of it in the Verilator builds of the 2-, 4- and 8-port designs.
-       With the fast C++ of the coverage models at ``-O1``, ``make coverage
-       COV_PREBUILD=0`` alone on three cores took 1,739 s and 4,331 s of
-       processor time. With the other steps' processor times of the CI run
-       (lint 720 s, tests 2,886 s, elaboration 8 s, formal 2,515 s, mutants
-       510 s), a two-core run needs about 11,000 s of processor time, so
-       about 5,500 s if both cores stay busy, inside the two hours that CI
-       allows but not measured.
+   * - A CI run on two cores takes 5,850 s of the two hours that CI allows
+     - A clean-clone ``.ci/run`` limited to two cores of this machine, with an
+       empty HOME, on 5ad74be, passed 193 checks in 5,850 s: lint 346 s, the
+       simulator's tests 1,266 s, elaboration 9 s, formal 1,174 s (no proof
+       task over 240 s of processor time, of its 900 s limit), coverage 2,797 s
+       and mutants 247 s. That is inside the 7,200 s limit by 1,350 s, not by
+       the wide margin aimed at. The slowest cases are the Verilator coverage
+       runs of ``test_top_rx_late_merge`` (1,277 s with its eight-port build)
+       and ``test_sched_long`` (960 s). Coverage's processor time fell from
+       13,964 s to about 5,600 s when the fast C++ of its models went from
+       ``-Os`` to ``-O1``. Making only the top's ports public, in place of
+       every signal, made the builds twice as costly and was not kept.
    * - No wait bound of one cell is proved
      - The emission rule lets every cell due no later than a waiting one go
        first, and a gap below one cycle gives a flow many such cells in a row,

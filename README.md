@@ -133,15 +133,18 @@ has ended, and those of the top-level and long tests start first. Every check
 and every case of the serial run is kept. `make formal` runs as many proof
 tasks at a time as there are cores, and limits each process of a task by its
 processor time, so a loaded machine does not stop a proof. Each step prints
-its wall and processor time. A clean-clone CI run on this eight-core machine,
-with a netlist simulation running beside it, took 2,487 s: lint 170 s, the
-simulator's tests 626 s (137 cases), elaboration 25 s and formal 1,165 s,
-with coverage (41 cases) taking 2,163 s beside them, then mutants 144 s.
-Coverage took 13,964 s of processor time, more than every other step
-together, most of it in the Verilator builds of the 2-, 4- and 8-port
-designs and in `test_sched_long`. With the models' fast files at `-O1`,
-`make coverage COV_PREBUILD=0` alone on three cores took 1,739 s and 4,331 s
-of processor time for the same 41 cases and the same coverage figures.
+its wall and processor time. A clean-clone CI run with an empty HOME,
+limited to four cores of this machine, took 3,177 s and passed 194 checks:
+lint 222 s (747 s of processor time), the simulator's tests 682 s (2,545 s),
+elaboration 7 s, formal 617 s (2,249 s), coverage 1,461 s (5,724 s, 41 cases)
+and mutants 177 s (555 s). Coverage had taken 13,964 s of processor time in an
+eight-core run before its fast C++ went to `-O1`, most of it in the Verilator
+builds of the 2-, 4- and 8-port designs. A clean-clone CI run
+limited to two cores, on an earlier revision (5ad74be, before the credit
+flag change and the later layouts), took 5,850 s and passed 193 checks: lint
+346 s, the simulator's tests 1,266 s, elaboration 9 s, formal 1,174 s (no
+proof task over 240 s of its 900 s of processor time), coverage 2,797 s and
+mutants 247 s.
 
 Parameters are `NUM_PORTS` (2, 4, 8), `FLOWS_PER_PORT` (64 to 512) and `WINDOW`
 (32, 64, 128). The default is 8, 512 and 64.
@@ -287,7 +290,7 @@ took about 37 minutes beside a CI run.
 | A cell lagging its due by more than 2^31 cycles is still ordered and sent correctly | the scheduler's due compares proved exact for any two run cycles less than 2^47 apart, across 2^47 and 2^48 | `make formal` (`jtg_sched_compare`) |
 | The slow path moves records in arrival order to their own bank, loses and duplicates none, and delivers each within its bound | full proof by k-induction at 2 ports and 2 flows a port | `make formal` (`jtg_slowpath`) |
 | Every enabled flow is linked exactly once in the scheduler, none is lost or linked twice, and a due offer with credit is committed | bounded proof to 26 cycles at 4 flows, 2 channels and a 32-slot fine wheel, with flow writes held off until the scan runs | `make formal` (`jtg_sched_list`) |
-| Line and branch coverage at least 90%, every cover point of the test plan hit | 99.9% of lines (2,963 of 2,967), 99.2% of branches (1,094 of 1,103), 23 of 23 cover points | `make coverage` in `.ci/run`, every case of its list |
+| Line and branch coverage at least 90%, every cover point of the test plan hit | 99.9% of lines (2,940 of 2,944), 99.2% of branches (1,090 of 1,099), 23 of 23 cover points | `make coverage` in `.ci/run`, every case of its list |
 | RTL mutants killed by the named test | 29 of 32 killed, 2 proved equivalent (`verifier.01`, `sched.05`), 1 waived as equivalent (`sched.08`), none open | `make mutants` in `.ci/run`, every row |
 | Snapshot copy within 4,096 cycles | about 180 cycles (2 ports, 256 flows) and 250 cycles (default), worst 2,126 at full load on one flow in the unit test | `make test` (`test_top_rx_snapshot`, `test_stats`) |
 | 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | not met: the flow scheduler misses (see Synthesis below), every other unit meets by the synthesis estimate | `make synth`, `make synth-unit` |
