@@ -159,7 +159,7 @@ a minimum and a maximum input or output delay.
 
 The block is far larger than the 40,000 cells that one layout takes. Even the
 smallest configuration (`NUM_PORTS` 2, `FLOWS_PER_PORT` 64, `WINDOW` 32)
-synthesizes to 501,568 cells (`make netlist-test` on the RTL of 596ea36), so
+synthesizes to 501,531 cells (`make netlist-test` on f010013), so
 the block is laid out unit by unit at that configuration, from the same config
 and SDC. A unit's ports get the same budget as the top's ports. The scheduler
 (150,931 cells by `make pnr-synth PNR_UNIT=jtg_sched` on the RTL of 596ea36)
@@ -274,9 +274,8 @@ The synthesis netlist of the whole top at the smallest configuration is run
 by `make netlist-test` in the simulator, in four states from X, with the PDK's
 cell models, on the top-level test `BackToBack64`. Every top-level test
 checks in a four-state run that the control outputs (every valid, ready and
-`irq_o`) are known from reset on. On the RTL of 596ea36, which holds the
-split choice, the netlist passes it, control outputs included. The simulation
-took about 37 minutes beside a CI run.
+`irq_o`) are known from reset on. On f010013 the netlist (501,531 cells)
+passes it, control outputs included. The simulation took 37 minutes.
 
 ## Measured results
 
