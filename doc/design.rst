@@ -45,6 +45,81 @@ relative to the committed choice ``c``. An item is one cell as the choice sees i
 a queue head, a holding entry or a cell being placed. Flow ``j`` in a formula is
 the committed cell, ``j + 1`` its successor and ``j + 2`` the cell after that.
 
+Run cycle and its copies
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The run cycle ``now`` is a 48-bit register in the scheduler's top. It is 0
+after reset, counts up by one in every cycle, idle ones included, and is
+loaded with the start cycle ``1 - FLOWS_PER_PORT - 16`` in the cycle after the
+start event. Every value that the design needs at a constant offset from
+``now`` is a counter of its own, in the unit that reads it, reset to that
+offset and loaded with the start cycle plus that offset by the same start
+event. Each copy therefore equals ``now`` plus its lead in every cycle from
+reset on, and no sum of ``now`` and a constant is formed in logic. The start
+event is formed in the scheduler's top from registers (the time base's start
+event, the run state, the sweep and the initialization flag) and is the only
+signal that the copies share with the run cycle. The run cycle register
+itself drives only the control unit's ``RUN_CYCLE`` capture register and
+assertions.
+
+.. list-table:: Copies of the run cycle
+   :header-rows: 1
+
+   * - Unit
+     - Register
+     - Value
+     - Read by
+   * - wheel
+     - scan slot
+     - ``now + 6``
+     - scan address, scan range, live bit of the scanned slot, merge due
+   * - wheel
+     - migration look-ahead
+     - ``now + 6 + 256 * (FineRanges - 2)``
+     - start of the next block's migration
+   * - scheduler top
+     - placement horizon
+     - ``now + 8``
+     - the choice between the wheel and the holding set at placement
+   * - order stage
+     - eligibility horizons
+     - ``now + 3``, ``now + 4``
+     - eligibility bits, paced successor's due
+   * - formation arrays
+     - paced base and paced upper base
+     - ``now``, ``now + 64``
+     - paced due of the commit cycle
+   * - formation
+     - enable base
+     - ``now + 2``
+     - captured by an enable, base of the enabled flow's first due
+   * - builder
+     - run cycle copy
+     - ``now``
+     - slip of the accepted first beat
+   * - builder
+     - due limit
+     - ``now + 2``, and the count before the load plus 3 in the cycle after
+       the start event
+     - due test of the staged or new descriptor
+
+The builder's due limit is the previous run cycle plus 3, so in
+the cycle after the start event it holds the count before the load plus 3.
+Its counter keeps exactly that value: it counts on through that cycle and is
+loaded with the start cycle plus 3 by the start event delayed by one cycle.
+
+The scan runs while the run is live from the first scan slot ``-4`` on. The
+wheel keeps this as a flag, set when the scan slot reaches ``-4`` while the
+run stays live and cleared when it is not live, so the scan does not depend
+on a compare of the 48-bit slot. The scan copies' read enables, the scan
+range and the flag are registered from the next value of the scan slot and
+of the run state, so the scan copy RAMs take their address and enable
+straight from flops. The flag keeps the scan running past 2^47 cycles of one
+run, where a sign compare with the first slot would have stopped it.
+
+An assertion in the unit above each copy compares the copy with ``now`` plus
+its lead in every cycle out of reset, so a copy that drifts fails every test.
+
 Pipeline
 ~~~~~~~~
 
