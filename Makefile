@@ -221,7 +221,7 @@ PNR_FLOW_ARGS ?=
 PNR_DIR = $(BUILD)/pnr/$(PNR_UNIT)
 PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base
 # the configuration's parameters that each unit has
-unit_params_jtg_builder :=
+unit_params_jtg_builder := FLOWS_PER_PORT
 unit_params_jtg_timebase :=
 unit_params_jtg_credit := NUM_PORTS
 unit_params_jtg_verifier := NUM_PORTS FLOWS_PER_PORT
@@ -231,7 +231,7 @@ unit_params_jtg_stats := NUM_PORTS FLOWS_PER_PORT
 unit_params_jtg_checker := NUM_PORTS FLOWS_PER_PORT WINDOW
 unit_params_jtg_control := NUM_PORTS FLOWS_PER_PORT WINDOW
 unit_params_jtg_sched_profile :=
-unit_params_jtg_sched_order :=
+unit_params_jtg_sched_order := FLOWS_PER_PORT
 $(foreach u,form slip wheel queue select hold fields,$(eval unit_params_jtg_sched_$(u) := FLOWS_PER_PORT))
 # the link store takes its sizes from jtg_sched (FLOWS_PER_PORT, and the
 # write and read ports that the scheduler gives it)

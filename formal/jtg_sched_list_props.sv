@@ -419,7 +419,7 @@ bind jtg_sched jtg_sched_list_props #(
     .start              (start),
     .run_cycle_q        (run_cycle_q),
     .clear              (clear),
-    .scan               (scan),
+    .scan               (u_wheel.scan_q),
     .linked_q           (u_form.linked_q),
     .enable_q           (u_form.enable_q),
     .f1_valid_q         (u_form.f1_valid_q),

@@ -5,14 +5,15 @@ module jtg_builder
   import jtg_cell_pkg::*;
   import jtg_builder_pkg::*;
 #(
-    parameter int unsigned PORT = 0
+    parameter int unsigned PORT = 0,
+    parameter int unsigned FLOWS_PER_PORT = DefaultFlowsPerPort
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
     input  time_word_t                       time_i,
     input  time_word_t                       time_ahead_i,
     input  time_t                            tx_corr_i,
-    input  cycle_t                           run_cycle_i,
+    input  logic                             start_i,
     input  logic                             running_i,
     input  logic                             desc_valid_i,
     input  desc_commit_t                     desc_i,
@@ -111,7 +112,7 @@ module jtg_builder
   epoch_t                                             stamp_epoch_q;
   stamp_t                                             stamp;
   beat_t                                              presented;
-  cycle_split_t                                       due_limit_q;
+  cycle_t                                             due_limit_q;
 
   // staged slot
   logic                                               staged_valid_d;
@@ -209,31 +210,54 @@ module jtg_builder
     end
   end
 
+  // copies of the run cycle, at its own count and three cycles ahead
+  cycle_t run_cycle;
+  cycle_t limit_base;
+
+  jtg_run_cycle #(
+      .FLOWS_PER_PORT(FLOWS_PER_PORT),
+      .LEAD          ('0)
+  ) u_run_cycle (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(start_i),
+      .count_o(run_cycle)
+  );
+
+  jtg_run_cycle #(
+      .FLOWS_PER_PORT(FLOWS_PER_PORT),
+      .LEAD          (cycle_t'(DueLimitLead))
+  ) u_limit_base (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(start_i),
+      .count_o(limit_base)
+  );
+
   // due check one cycle ahead
   // A staged cell may start in the next cycle when its due cycle is at most
   // the run cycle after that, that is the current run cycle plus 2. The limit
-  // is registered from the run cycle before, which counts up by one. The due
-  // is within the limit when bit 47 of limit - due is clear, which holds
-  // across 2^47 and 2^48. The difference is split in halves because synthesis
-  // builds 48-bit subtractions as ripple chains. After the run stops the run
-  // cycle may hold, so a chosen cell then starts as soon as the port is free.
-  function automatic logic due_within(cycle_t due, cycle_split_t limit);
-    cycle_half_t limit_high;
+  // is the run cycle before plus 3, registered from the copy three cycles
+  // ahead. The due is within the limit when bit 47 of limit - due is clear,
+  // which holds across 2^47 and 2^48. The difference is split in halves
+  // because synthesis builds 48-bit subtractions as ripple chains. After the
+  // run stops a chosen cell starts as soon as the port is free.
+  function automatic logic due_within(cycle_t due, cycle_t limit);
     cycle_half_t high_plain;
     cycle_half_t high_borrow;
     logic borrow;
-    limit_high = limit.carry ? limit.high_carry : limit.high_plain;
-    borrow = limit.low < due[CycleHalf-1:0];
-    high_plain = limit_high - due[CycleBits-1:CycleHalf];
-    high_borrow = limit_high + ~due[CycleBits-1:CycleHalf];
+    borrow = limit[CycleHalf-1:0] < due[CycleHalf-1:0];
+    high_plain = limit[CycleBits-1:CycleHalf] - due[CycleBits-1:CycleHalf];
+    high_borrow = limit[CycleBits-1:CycleHalf] + ~due[CycleBits-1:CycleHalf];
     return !(borrow ? high_borrow[CycleHalf-1] : high_plain[CycleHalf-1]);
   endfunction
 
-  always_ff @(posedge clk_i) begin
-    {due_limit_q.carry, due_limit_q.low} <= {1'b0, run_cycle_i[CycleHalf-1:0]}
-        + (CycleHalf + 1)'(DueLimitLead);
-    due_limit_q.high_plain <= run_cycle_i[CycleBits-1:CycleHalf];
-    due_limit_q.high_carry <= run_cycle_i[CycleBits-1:CycleHalf] + 1'b1;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      due_limit_q <= cycle_t'(DueLimitLead) - cycle_t'(1);
+    end else begin
+      due_limit_q <= limit_base;
+    end
   end
 
   assign due_reached_new = due_within(desc_i.due, due_limit_q) || !running_i;
@@ -437,7 +461,7 @@ module jtg_builder
   end
 
   // slip in halves, joined after the flops
-  assign slip_now = run_cycle_i - due_q;
+  assign slip_now = run_cycle - due_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -450,10 +474,10 @@ module jtg_builder
       accept_valid_q <= accept && first_q;
       if (accept && first_q) begin
         accept_flow_q <= flow_q;
-        {slip_q.carry, slip_q.low} <= {1'b0, run_cycle_i[CycleHalf-1:0]}
+        {slip_q.carry, slip_q.low} <= {1'b0, run_cycle[CycleHalf-1:0]}
             + {1'b0, ~due_q[CycleHalf-1:0]} + 1'b1;
-        slip_q.high_plain <= run_cycle_i[CycleBits-1:CycleHalf] + ~due_q[CycleBits-1:CycleHalf];
-        slip_q.high_carry <= run_cycle_i[CycleBits-1:CycleHalf] - due_q[CycleBits-1:CycleHalf];
+        slip_q.high_plain <= run_cycle[CycleBits-1:CycleHalf] + ~due_q[CycleBits-1:CycleHalf];
+        slip_q.high_carry <= run_cycle[CycleBits-1:CycleHalf] - due_q[CycleBits-1:CycleHalf];
       end
       tx_event_q.cell_valid <= accept && first_q;
       tx_event_q.length <= length_q;
@@ -499,6 +523,7 @@ module jtg_builder
               tx_tvalid_o && first_q |-> tx_tdata_o[StampLsb+:StampBits] == {time_i.now + $past
               (tx_corr_i), time_i.epoch})
   `JTG_ASSERT(TimeAheadInStep, time_ahead_i.cycle == time_i.cycle + 1'b1)
+  `JTG_ASSERT(LimitBaseInStep, limit_base == run_cycle + cycle_t'(DueLimitLead))
   `JTG_ASSERT(NotBeforeDue, tx_tvalid_o && first_q && running_i |-> !slip_now[CycleBits-1])
   `JTG_ASSERT(FreeBeatsLeft, free_beats_o == (tx_valid_q ? beats_q - beat_q : '0))
 
@@ -507,7 +532,7 @@ module jtg_builder
   cycle_t due_distance;
   logic   due_late;
 
-  assign due_distance = cycle_join(due_limit_q) - desc_i.due;
+  assign due_distance = due_limit_q - desc_i.due;
   assign due_late = due_distance[CycleBits-1];
 `endif
 

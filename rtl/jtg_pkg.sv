@@ -309,4 +309,9 @@ package jtg_pkg;
     ResyncLoad  = 2'd3
   } resync_phase_e;
 
+  // run cycle loaded by the start event
+  function automatic cycle_t run_start_cycle(int unsigned flows);
+    return cycle_t'(1) - cycle_t'(flows) - cycle_t'(StartDelayExtra);
+  endfunction
+
 endpackage

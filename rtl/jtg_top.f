@@ -9,6 +9,7 @@ rtl/sched/jtg_sched_pkg.sv
 rtl/jtg_reset_sync.sv
 rtl/jtg_fifo.sv
 rtl/jtg_ram_1r1w.sv
+rtl/jtg_run_cycle.sv
 rtl/jtg_timebase_event.sv
 rtl/jtg_timebase.sv
 rtl/jtg_credit_port.sv

@@ -137,6 +137,7 @@ module jtg_top
   logic credit_starved_error;
 
   cycle_t run_cycle[NUM_PORTS];
+  logic [NUM_PORTS-1:0] run_start;
   logic [NUM_PORTS-1:0] running;
   logic [NUM_PORTS-1:0] flushing;
   logic [NUM_PORTS-1:0] apply_busy;
@@ -288,6 +289,7 @@ module jtg_top
         .accept_i         (accept),
         .free_beats_i     (free_beats),
         .run_cycle_o      (run_cycle[p]),
+        .start_o          (run_start[p]),
         .running_o        (running[p]),
         .flushing_o       (flushing[p]),
         .apply_busy_o     (apply_busy[p]),
@@ -303,14 +305,15 @@ module jtg_top
     );
 
     jtg_builder #(
-        .PORT(p)
+        .PORT          (p),
+        .FLOWS_PER_PORT(FLOWS_PER_PORT)
     ) u_builder (
         .clk_i         (clk_i),
         .rst_ni        (rst_n),
         .time_i        (time_now),
         .time_ahead_i  (time_ahead),
         .tx_corr_i     (tx_corr[p]),
-        .run_cycle_i   (run_cycle[p]),
+        .start_i       (run_start[p]),
         .running_i     (running[p]),
         .desc_valid_i  (desc_valid),
         .desc_i        (desc),
@@ -327,6 +330,9 @@ module jtg_top
         .idle_o        (builder_idle),
         .tx_event_o    (builder_tx_event)
     );
+
+    // the builder's copy of the run cycle in step with the scheduler's
+    `JTG_ASSERT_CLK(BuilderRunCycleInStep, u_builder.run_cycle == run_cycle[p], clk_i, rst_n)
 
     // the chosen cell waits in the builder, so its idle covers the scheduler
     assign port_idle[p] = builder_idle;

@@ -30,6 +30,7 @@ module jtg_sched
     input  accept_info_t                     accept_i,
     input  logic         [BeatCountBits-1:0] free_beats_i,
     output cycle_t                           run_cycle_o,
+    output logic                             start_o,
     output logic                             running_o,
     output logic                             flushing_o,
     output logic                             apply_busy_o,
@@ -45,11 +46,7 @@ module jtg_sched
   localparam int unsigned MoveLinks = HoldingEntries + 1;
   localparam int unsigned LinkWrites = WheelLinks + NumChannels + MoveLinks;
   localparam int unsigned LinkReads = 2;
-  localparam cycle_t StartCycle = cycle_t'(1) - cycle_t'(FLOWS_PER_PORT) - cycle_t'(StartDelayExtra);
-  // An enable after the start is placed from run cycle 4 - StartDelayExtra on, and a cell due
-  // PlacementThreshold later goes to a fine slot, so the scan starts with that slot.
-  localparam cycle_t ScanFirstSlot = cycle_t'(4) + cycle_t'(PlacementThreshold) -
-      cycle_t'(StartDelayExtra);
+  localparam cycle_t StartCycle = run_start_cycle(FLOWS_PER_PORT);
   localparam logic [15:0] FlowBase = 16'(PORT * FLOWS_PER_PORT);
 
   // initialization sweep of the tables
@@ -73,13 +70,13 @@ module jtg_sched
   logic start;
   logic clear;
   logic live;
-  logic scan;
+  logic live_next;
   logic start_busy;
 
   assign start = events_i.start && state_q == RunIdle && init_done_i && !sweep;
   assign live  = state_q == RunPlace || state_q == RunLive;
   assign clear = state_q == RunFlush;
-  assign scan  = live && !cycle_lt(run_cycle_q + cycle_t'(ScanLead), ScanFirstSlot);
+  assign live_next = start || (live && !events_i.stop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -111,6 +108,7 @@ module jtg_sched
   end
 
   assign run_cycle_o = run_cycle_q;
+  assign start_o     = start;
   assign running_o   = state_q != RunIdle;
   assign flushing_o  = clear;
 
@@ -207,7 +205,7 @@ module jtg_sched
   logic commit;
   logic stale;
   logic enabled;
-  cycle_t enable_cycle;
+  cycle_t enable_base;
   logic [17:0] enable_offset;
   logic forming;
   logic forming_drop;
@@ -239,7 +237,6 @@ module jtg_sched
       .rst_ni           (rst_ni),
       .sweep_i          (sweep),
       .sweep_flow_i     (sweep_count_q[FlowBits-1:0]),
-      .run_cycle_i      (run_cycle_q),
       .running_i        (live),
       .flush_i          (clear),
       .choose_i         (commit),
@@ -251,7 +248,7 @@ module jtg_sched
       .successor_delta_o(successor_delta),
       .successor_paced_o(successor_paced),
       .paced_due_o      (paced_due),
-      .enable_cycle_o   (enable_cycle),
+      .enable_base_o    (enable_base),
       .enable_offset_o  (enable_offset),
       .forming_o        (forming),
       .forming_drop_o   (forming_drop),
@@ -320,12 +317,21 @@ module jtg_sched
   );
 
   // placement: far cells go to the wheel, near ones to the holding set
+  cycle_t place_horizon;
   logic place_wheel;
   logic place_hold;
 
-  assign place_wheel = place && (place_start || !cycle_lt(
-      place_due, run_cycle_q + cycle_t'(PlacementThreshold)
-  ));
+  jtg_run_cycle #(
+      .FLOWS_PER_PORT(FLOWS_PER_PORT),
+      .LEAD          (cycle_t'(PlacementThreshold))
+  ) u_place_horizon (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(start),
+      .count_o(place_horizon)
+  );
+
+  assign place_wheel = place && (place_start || !cycle_lt(place_due, place_horizon));
   assign place_hold = place && !place_wheel;
 
   // next pointers
@@ -363,8 +369,8 @@ module jtg_sched
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (clear),
-      .scan_i         (scan),
-      .run_cycle_i    (run_cycle_q),
+      .start_i        (start),
+      .live_next_i    (live_next),
       .place_i        (place_wheel && !clear),
       .place_flow_i   (place_flow),
       .place_channel_i(place_channel),
@@ -521,11 +527,12 @@ module jtg_sched
   item_set_t eligible_now;
   item_set_t eligible_next;
 
-  jtg_sched_order u_order (
+  jtg_sched_order #(
+      .FLOWS_PER_PORT(FLOWS_PER_PORT)
+  ) u_order (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .start_i           (start),
-      .start_cycle_i     (StartCycle),
       .wheel_valid_i     (wheel_valid),
       .wheel_due_i       (wheel_due),
       .wheel_second_due_i(wheel_second_due),
@@ -543,7 +550,7 @@ module jtg_sched
       .successor_delta_i (successor_delta),
       .successor_paced_i (successor_paced),
       .paced_due_i       (paced_due),
-      .enable_cycle_i    (enable_cycle),
+      .enable_base_i     (enable_base),
       .enable_offset_i   (enable_offset),
       .before_o          (ahead),
       .eligible_now_o    (eligible_now),
@@ -659,6 +666,18 @@ module jtg_sched
   `JTG_ASSERT(BuilderBusyAfterChoice, consume_valid_o |=> !desc_ready_i)
   `JTG_ASSERT_KNOWN(DescValidKnown, desc_valid_o)
   `JTG_ASSERT(CommitDueReached, commit |-> !cycle_lt(run_cycle_q + cycle_t'(ChoiceLead), sel_due))
+
+  // every copy of the run cycle in step with it, and the scan flag with the sign compare it
+  // replaces
+  `JTG_ASSERT(PlaceHorizonInStep, place_horizon == run_cycle_q + cycle_t'(PlacementThreshold))
+  `JTG_ASSERT(ScanSlotInStep, u_wheel.scan_slot == run_cycle_q + cycle_t'(ScanLead))
+  `JTG_ASSERT(ScanFlagInStep, u_wheel.scan_q == (live && !cycle_lt(
+              run_cycle_q + cycle_t'(ScanLead), ScanFirstSlot)))
+  `JTG_ASSERT(OrderHorizonsInStep, u_order.horizon_now == run_cycle_q + cycle_t'(ChoiceLead) + cycle_t'(1) &&
+              u_order.horizon_next == run_cycle_q + cycle_t'(ChoiceLead) + cycle_t'(2))
+  `JTG_ASSERT(EnableBaseInStep, u_form.enable_base == run_cycle_q + cycle_t'(PlacementDelay))
+  `JTG_ASSERT(PacedBaseInStep, u_form.u_fields.paced_base == run_cycle_q &&
+              u_form.u_fields.paced_upper_base == run_cycle_q + cycle_t'(64))
 
   // the popped cell is the selected one
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_pop

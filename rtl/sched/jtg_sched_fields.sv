@@ -11,7 +11,7 @@ module jtg_sched_fields
     input  logic                             rst_ni,
     input  logic                             sweep_i,
     input  logic         [     FlowBits-1:0] sweep_flow_i,
-    input  cycle_t                           run_cycle_i,
+    input  logic                             start_i,
     input  logic         [BeatCountBits-1:0] free_beats_i,
     // formation slot of this cycle, the committed cell's due
     input  logic         [     FlowBits-1:0] flow_i,
@@ -76,18 +76,39 @@ module jtg_sched_fields
   end
 
   // The paced successor starts at c + 2 or when the port is free, c + max(2, free_beats). The
-  // wait and the beat count add into the low bits, with the upper bits incremented ahead.
+  // wait and the beat count add into the low bits of the run cycle, and a carry out of them
+  // takes the upper bits of a copy 64 cycles ahead.
+  cycle_t paced_base;
+  cycle_t paced_upper_base;
   logic [BeatCountBits-1:0] paced_wait;
-  logic [CycleBits-7:0] paced_upper;
   logic [6:0] paced_low;
+
+  jtg_run_cycle #(
+      .FLOWS_PER_PORT(FLOWS_PER_PORT),
+      .LEAD          ('0)
+  ) u_paced_base (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(start_i),
+      .count_o(paced_base)
+  );
+
+  jtg_run_cycle #(
+      .FLOWS_PER_PORT(FLOWS_PER_PORT),
+      .LEAD          (cycle_t'(64))
+  ) u_paced_upper_base (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(start_i),
+      .count_o(paced_upper_base)
+  );
 
   always_comb begin
     paced_wait = (free_beats_i > BeatCountBits'(PlacementDelay)) ? free_beats_i :
         BeatCountBits'(PlacementDelay);
-    paced_upper = run_cycle_i[CycleBits-1:6] + 1'b1;
-    paced_low = {1'b0, run_cycle_i[5:0]} + 7'(paced_wait) + 7'(beats);
-    paced_due_o = paced_low[6] ? {paced_upper, paced_low[5:0]} :
-        {run_cycle_i[CycleBits-1:6], paced_low[5:0]};
+    paced_low = {1'b0, paced_base[5:0]} + 7'(paced_wait) + 7'(beats);
+    paced_due_o = paced_low[6] ? {paced_upper_base[CycleBits-1:6], paced_low[5:0]} :
+        {paced_base[CycleBits-1:6], paced_low[5:0]};
     due_o = commit_due_i + cycle_t'(delta);
     if (mode_i == FormDrop) begin
       due_o = commit_due_i;
@@ -122,6 +143,8 @@ module jtg_sched_fields
       profile_q[sweep_flow_i] <= '0;
     end
   end
+
+  `JTG_ASSERT(PacedUpperInStep, paced_upper_base == paced_base + cycle_t'(64))
 
   // a formed cell has at least two beats, so a paced successor is due c + 4 or later
   `JTG_ASSERT(WrittenBeats, write_i |-> write_fields_i.beats >= BeatCountBits'(2))

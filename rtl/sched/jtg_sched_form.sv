@@ -11,7 +11,6 @@ module jtg_sched_form
     input  logic                            rst_ni,
     input  logic                            sweep_i,
     input  logic        [     FlowBits-1:0] sweep_flow_i,
-    input  cycle_t                          run_cycle_i,
     input  logic                            running_i,
     input  logic                            flush_i,
     // commit of this cycle
@@ -26,7 +25,7 @@ module jtg_sched_form
     output logic                            successor_paced_o,
     output cycle_t                          paced_due_o,
     // enable waiting for its formation slot
-    output cycle_t                          enable_cycle_o,
+    output cycle_t                          enable_base_o,
     output logic        [             17:0] enable_offset_o,
     // cell in F1, placed in the next cycle
     output logic                            forming_o,
@@ -120,7 +119,8 @@ module jtg_sched_form
   flow_word_t table_word;
   logic enable_pending_q;
   logic [FlowBits-1:0] enable_flow_q;
-  cycle_t enable_cycle_q;
+  cycle_t enable_base;
+  cycle_t enable_base_q;
   logic [17:0] enable_offset_q;
   logic f2_valid_q;
   logic table_write_go;
@@ -128,6 +128,17 @@ module jtg_sched_form
   logic table_hits_choice;
   logic [FlowBits-1:0] f0_flow;
   logic table_hits_f0;
+
+  // run cycle at the placement delay, taken by an enable as its first due's base
+  jtg_run_cycle #(
+      .FLOWS_PER_PORT(FLOWS_PER_PORT),
+      .LEAD          (cycle_t'(PlacementDelay))
+  ) u_enable_base (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(start_i),
+      .count_o(enable_base)
+  );
 
   // a write to the committed flow or to the flow of the formation slot
   assign table_hits_choice = table_write_go && table_flow_q == choose_flow_i;
@@ -264,7 +275,7 @@ module jtg_sched_form
       .rst_ni         (rst_ni),
       .sweep_i        (sweep_i),
       .sweep_flow_i   (sweep_flow_i),
-      .run_cycle_i    (run_cycle_i),
+      .start_i        (start_i),
       .free_beats_i   (free_beats_i),
       .flow_i         (f0_flow),
       .mode_i         (f0_mode),
@@ -290,7 +301,7 @@ module jtg_sched_form
       .part_high_o    (f0_part_high)
   );
 
-  assign enable_cycle_o    = enable_cycle_q;
+  assign enable_base_o     = enable_base_q;
   assign enable_offset_o   = enable_offset_q;
   assign successor_delta_o = f0_delta;
   assign successor_paced_o = f0_paced;
@@ -321,7 +332,7 @@ module jtg_sched_form
     f1_flow_q       <= f0_flow;
     f1_due_q        <= f0_due;
     f1_paced_q      <= f0_paced && f0_mode == FormNext;
-    f1_enable_due_q <= enable_cycle_q + cycle_t'(PlacementDelay) + cycle_t'(enable_offset_q);
+    f1_enable_due_q <= enable_base_q + cycle_t'(enable_offset_q);
     f1_channel_q    <= f0_channel;
     f1_part_low_q   <= f0_part_low;
     f1_part_high_q  <= f0_part_high;
@@ -670,7 +681,7 @@ module jtg_sched_form
     end
     if (enable_now) begin
       enable_flow_q   <= table_flow_q;
-      enable_cycle_q  <= run_cycle_i;
+      enable_base_q   <= enable_base;
       enable_offset_q <= table_setup_q.offset;
     end
   end

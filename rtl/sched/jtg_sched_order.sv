@@ -3,11 +3,12 @@
 module jtg_sched_order
   import jtg_pkg::*;
   import jtg_sched_pkg::*;
-(
+#(
+    parameter int unsigned FLOWS_PER_PORT = DefaultFlowsPerPort
+) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           start_i,
-    input  cycle_t                         start_cycle_i,
     // queue registers and the merge of this cycle
     input  logic      [   NumChannels-1:0] wheel_valid_i,
     input  cycle_t    [   NumChannels-1:0] wheel_due_i,
@@ -29,7 +30,7 @@ module jtg_sched_order
     input  delta_t                         successor_delta_i,
     input  logic                           successor_paced_i,
     input  cycle_t                         paced_due_i,
-    input  cycle_t                         enable_cycle_i,
+    input  cycle_t                         enable_base_i,
     input  logic      [              17:0] enable_offset_i,
     // order of every pair and eligibility, registered
     output item_set_t [    OrderItems-1:0] before_o,
@@ -37,22 +38,29 @@ module jtg_sched_order
     output item_set_t                      eligible_next_o
 );
 
-  // run cycle plus three and plus four, kept in step with the run cycle
-  cycle_t horizon_now_q;
-  cycle_t horizon_next_q;
+  // run cycle plus three and plus four
+  cycle_t horizon_now;
+  cycle_t horizon_next;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      horizon_now_q  <= cycle_t'(ChoiceLead) + cycle_t'(1);
-      horizon_next_q <= cycle_t'(ChoiceLead) + cycle_t'(2);
-    end else if (start_i) begin
-      horizon_now_q  <= start_cycle_i + cycle_t'(ChoiceLead) + cycle_t'(1);
-      horizon_next_q <= start_cycle_i + cycle_t'(ChoiceLead) + cycle_t'(2);
-    end else begin
-      horizon_now_q  <= horizon_now_q + 1'b1;
-      horizon_next_q <= horizon_next_q + 1'b1;
-    end
-  end
+  jtg_run_cycle #(
+      .FLOWS_PER_PORT(FLOWS_PER_PORT),
+      .LEAD          (cycle_t'(ChoiceLead) + cycle_t'(1))
+  ) u_horizon_now (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(start_i),
+      .count_o(horizon_now)
+  );
+
+  jtg_run_cycle #(
+      .FLOWS_PER_PORT(FLOWS_PER_PORT),
+      .LEAD          (cycle_t'(ChoiceLead) + cycle_t'(2))
+  ) u_horizon_next (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(start_i),
+      .count_o(horizon_next)
+  );
 
   // dues of the items as they stand two cycles later
   cycle_t [OrderItems-1:0] due;
@@ -86,10 +94,10 @@ module jtg_sched_order
 
   always_comb begin
     if (!commit_i) begin
-      successor_base = enable_cycle_i;
-      successor_step = cycle_t'(enable_offset_i) + cycle_t'(PlacementDelay);
+      successor_base = enable_base_i;
+      successor_step = cycle_t'(enable_offset_i);
     end else if (successor_paced) begin
-      successor_base = horizon_next_q;
+      successor_base = horizon_next;
       successor_step = '0;
     end else begin
       successor_base = commit_due_i;
@@ -119,16 +127,16 @@ module jtg_sched_order
       end
     end
     for (int item = 0; item < OrderItems; item++) begin
-      eligible_now[item]  = cycle_le(due[item], horizon_now_q);
-      eligible_next[item] = cycle_le(due[item], horizon_next_q);
+      eligible_now[item]  = cycle_le(due[item], horizon_now);
+      eligible_next[item] = cycle_le(due[item], horizon_next);
     end
     eligible_now[ItemSuccessor]   = 1'b0;
     eligible_now[ItemReplacement] = 1'b0;
     if (successor_paced) begin
-      eligible_next[ItemSuccessor] = cycle_le(paced_due_i, horizon_next_q);
+      eligible_next[ItemSuccessor] = cycle_le(paced_due_i, horizon_next);
     end else begin
-      eligible_next[ItemSuccessor] = sum_lt(successor_base, successor_step, horizon_next_q) ||
-          sum_eq(successor_base, successor_step, horizon_next_q);
+      eligible_next[ItemSuccessor] = sum_lt(successor_base, successor_step, horizon_next) ||
+          sum_eq(successor_base, successor_step, horizon_next);
     end
   end
 
@@ -140,6 +148,6 @@ module jtg_sched_order
   end
 
   // a paced successor is due four cycles after its commit at the earliest
-  `JTG_ASSERT(PacedDueAhead, successor_paced |-> !cycle_lt(paced_due_i, horizon_next_q))
+  `JTG_ASSERT(PacedDueAhead, successor_paced |-> !cycle_lt(paced_due_i, horizon_next))
 
 endmodule

@@ -10,6 +10,10 @@ package jtg_sched_pkg;
   localparam int unsigned RangeSlotBits = $clog2(RangeSlots);
   localparam int unsigned RangeBits = $clog2(FineRanges);
   localparam int unsigned BlockBits = CycleBits - RangeSlotBits;
+  // An enable after the start is placed from run cycle 4 - StartDelayExtra on, and a cell due
+  // PlacementThreshold later goes to a fine slot, so the scan starts with that slot.
+  localparam cycle_t ScanFirstSlot = cycle_t'(4) + cycle_t'(PlacementThreshold) -
+      cycle_t'(StartDelayExtra);
   // flush waits for the formation pipeline to drain
   localparam int unsigned FlushDrainCycles = 6;
 

@@ -11,8 +11,8 @@ module jtg_sched_wheel
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
     input  logic                                     clear_i,
-    input  logic                                     scan_i,
-    input  cycle_t                                   run_cycle_i,
+    input  logic                                     start_i,
+    input  logic                                     live_next_i,
     // placement of one cell
     input  logic                                     place_i,
     input  logic     [   FlowBits-1:0]               place_flow_i,
@@ -59,17 +59,68 @@ module jtg_sched_wheel
   localparam int unsigned LinkCoarse = 2;
   localparam int unsigned LinkAppend = 3;
   localparam block_t InitialOpenBlock = block_t'(FineRanges) - block_t'(2);
-  localparam block_t MigrateAhead = block_t'(FineRanges) - block_t'(1);
   localparam block_t CoarseReachBlocks = block_t'(CoarseSlots) + block_t'(FineRanges) - block_t'(1);
+  localparam cycle_t AheadLead = cycle_t'(ScanLead) + (cycle_t'(FineRanges) - cycle_t'(2)) * cycle_t'(RangeSlots);
 
-  // scan position and block state
+  // scan slot and the migration look-ahead, copies of the run cycle
   cycle_t scan_slot;
+  cycle_t ahead_slot;
   block_t scan_block;
+  block_t ahead_block;
   block_t open_block_q;
   block_t migrate_block_q;
 
-  assign scan_slot  = run_cycle_i + cycle_t'(ScanLead);
-  assign scan_block = scan_slot[CycleBits-1:RangeSlotBits];
+  jtg_run_cycle #(
+      .FLOWS_PER_PORT(FLOWS_PER_PORT),
+      .LEAD          (cycle_t'(ScanLead))
+  ) u_scan_slot (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(start_i),
+      .count_o(scan_slot)
+  );
+
+  jtg_run_cycle #(
+      .FLOWS_PER_PORT(FLOWS_PER_PORT),
+      .LEAD          (AheadLead)
+  ) u_ahead_slot (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(start_i),
+      .count_o(ahead_slot)
+  );
+
+  assign scan_block  = scan_slot[CycleBits-1:RangeSlotBits];
+  assign ahead_block = ahead_slot[CycleBits-1:RangeSlotBits];
+
+  // The scan runs while the run is live from the first scan slot on. The slot counts up by one
+  // from below it, so an equality in the cycle before finds it. The read enables are registered,
+  // and a start never opens a scan, so the next range is the present one or the one after.
+  logic scan_q;
+  logic scan_d;
+  logic [RangeBits-1:0] scan_range_d;
+  logic [FineRanges-1:0] range_scan_d;
+  logic [FineRanges-1:0] range_scan_q;
+
+  assign scan_d = live_next_i && (scan_q || (!start_i && scan_slot == ScanFirstSlot - 1'b1));
+  assign scan_range_d = scan_slot[FineSlotBits-1:RangeSlotBits] +
+      RangeBits'(&scan_slot[RangeSlotBits-1:0]);
+
+  always_comb begin
+    for (int range = 0; range < FineRanges; range++) begin
+      range_scan_d[range] = scan_d && scan_range_d == RangeBits'(range);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_q       <= 1'b0;
+      range_scan_q <= '0;
+    end else begin
+      scan_q       <= scan_d;
+      range_scan_q <= range_scan_d;
+    end
+  end
 
   // slot live bits stand in for the list valid bits of a whole slot
   logic [FineSlots-1:0] fine_live_q;
@@ -87,7 +138,6 @@ module jtg_sched_wheel
   slot_word_t [FineRanges-1:0] range_write_data;
   slot_word_t [FineRanges-1:0] range_place_data;
   slot_word_t [FineRanges-1:0] range_scan_data;
-  logic [FineRanges-1:0] scan_read;
 
   // the write of the previous cycle, for a read that collided with it
   logic [FineRanges-1:0] last_write_q;
@@ -97,7 +147,6 @@ module jtg_sched_wheel
   for (genvar range = 0; range < FineRanges; range++) begin : g_range
     logic [RangeSlotBits-1:0] scan_addr;
 
-    assign scan_read[range] = scan_i && (scan_slot[FineSlotBits-1:RangeSlotBits] == RangeBits'(range));
     assign scan_addr = scan_slot[RangeSlotBits-1:0];
 
     jtg_ram_1r1w #(
@@ -107,7 +156,7 @@ module jtg_sched_wheel
     ) u_scan_copy (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .read_i      (scan_read[range]),
+        .read_i      (range_scan_q[range]),
         .read_addr_i (scan_addr),
         .read_data_o (range_scan_data[range]),
         .write_i     (range_write[range]),
@@ -144,7 +193,7 @@ module jtg_sched_wheel
     end
 
     `JTG_ASSERT(ScanNeverMeetsWrite,
-                !(scan_read[range] && range_write[range] && range_write_addr[range] == scan_addr))
+                !(range_scan_q[range] && range_write[range] && range_write_addr[range] == scan_addr))
   end
 
   // append one flow to a channel list of a slot word read a cycle ago
@@ -278,7 +327,7 @@ module jtg_sched_wheel
     fine_live_clear = '0;
     if (place_fine_q) fine_live_set[place_slot_q] = 1'b1;
     if (migrate_fine_q) fine_live_set[{migrate_range, migrate_slot_q}] = 1'b1;
-    if (scan_i) fine_live_clear[scan_slot[FineSlotBits-1:0]] = 1'b1;
+    if (scan_q) fine_live_clear[scan_slot[FineSlotBits-1:0]] = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -458,9 +507,8 @@ module jtg_sched_wheel
   assign migrate_done = migrate_active_q && !migrate_load_q && !walk_valid_q && !migrate_info_q &&
                         !migrate_fine_q && !place_append;
   // the next block migrates once the previous one is done and its range is free
-  assign migrate_next = scan_i && !migrate_active_q && !migrate_pending_q && !block_lt(
-      scan_block + MigrateAhead, open_block_q + block_t'(1)
-  );
+  assign migrate_next = scan_q && !migrate_active_q && !migrate_pending_q &&
+                        !block_lt(ahead_block, open_block_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -545,7 +593,7 @@ module jtg_sched_wheel
       scan_read_q   <= 1'b0;
       merge_valid_o <= '0;
     end else begin
-      scan_read_q <= scan_i && !clear_i;
+      scan_read_q <= scan_q && !clear_i;
       for (int channel = 0; channel < NumChannels; channel++) begin
         merge_valid_o[channel] <= scan_read_q && scan_live_q && scan_word[channel].valid && !clear_i;
       end
@@ -567,18 +615,19 @@ module jtg_sched_wheel
   assign scan_word = range_scan_data[scan_range_q];
 
   // placement and migration never stall and never share a range
-  `JTG_ASSERT(FinePlacementAhead, place_fine && scan_i |-> cycle_le(scan_slot + cycle_t'(2),
+  `JTG_ASSERT(FinePlacementAhead, place_fine && scan_q |-> cycle_le(scan_slot + cycle_t'(2),
                                                                     place_due_i))
-  `JTG_ASSERT(FinePlacementOpen, place_fine && scan_i |-> !block_lt(place_block, scan_block))
-  `JTG_ASSERT(CoarseWithinReach, place_coarse && scan_i |-> block_lt(place_block - scan_block,
+  `JTG_ASSERT(FinePlacementOpen, place_fine && scan_q |-> !block_lt(place_block, scan_block))
+  `JTG_ASSERT(CoarseWithinReach, place_coarse && scan_q |-> block_lt(place_block - scan_block,
                                                                      CoarseReachBlocks))
   `JTG_ASSERT(CoarseNotMigrating,
               place_coarse && migrate_active_q |-> place_block != migrate_block_q)
   `JTG_ASSERT(OneRangeWriter, !(place_fine_q && migrate_fine_q && place_range_q == migrate_range))
   `JTG_ASSERT(MigrationStartsSoon, migrate_pending_q |-> ##[0:3] !migrate_pending_q)
-  `JTG_ASSERT(MigrationBeforeScan, scan_i && (migrate_active_q || migrate_pending_q) |-> block_lt(
+  `JTG_ASSERT(MigrationBeforeScan, scan_q && (migrate_active_q || migrate_pending_q) |-> block_lt(
                                    scan_block, migrate_block_q))
-  `JTG_ASSERT(OpenBeforeScan, scan_i |-> !block_lt(open_block_q, scan_block))
+  `JTG_ASSERT(OpenBeforeScan, scan_q |-> !block_lt(open_block_q, scan_block))
   `JTG_ASSERT_KNOWN(MergeKnown, merge_valid_o)
+  `JTG_ASSERT(AheadInStep, ahead_slot == scan_slot + AheadLead - cycle_t'(ScanLead))
 
 endmodule
