@@ -26,6 +26,7 @@ TOPLEVEL = "jtg_sched_harness"
 SOURCES = [
     "rtl/jtg_pkg.sv",
     "rtl/jtg_ram_1r1w.sv",
+    "rtl/jtg_run_cycle.sv",
     "rtl/sched/jtg_sched_pkg.sv",
     "rtl/sched/jtg_sched_links.sv",
     "rtl/sched/jtg_sched_wheel.sv",
