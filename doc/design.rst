@@ -98,20 +98,20 @@ assertions.
      - ``now``
      - slip of the accepted first beat
    * - builder
-     - due limit
-     - ``now + 2``, and the count before the load plus 3 in the cycle after
-       the start event
-     - due test of the staged or new descriptor
+     - limit base
+     - ``now + 3``
+     - the due limit register, which holds the previous cycle's value
 
-The builder's due limit is the previous run cycle plus 3, so in
-the cycle after the start event it holds the count before the load plus 3.
-Its counter keeps exactly that value: it counts on through that cycle and is
-loaded with the start cycle plus 3 by the start event delayed by one cycle.
+The builder's due limit is the previous run cycle plus 3. It is a register
+loaded in every cycle from the limit base, so in the cycle after the start
+event it still holds the count before the load plus 3.
 
 The scan runs while the run is live from the first scan slot ``-4`` on. The
-wheel keeps this as a flag, set when the scan slot reaches ``-4`` while the
-run stays live and cleared when it is not live, so the scan does not depend
-on a compare of the 48-bit slot. The scan copies' read enables, the scan
+run is live in the run states from the cycle after the start event until the
+stop, and a quiesce does not change it. The wheel keeps the scan as a flag,
+set when the run will be live in the next cycle and the scan slot equals
+``-5``, and held while the run stays live. The slot counts up by one from
+below ``-4``, so the equality cannot be passed over. The scan copies' read enables, the scan
 range and the flag are registered from the next value of the scan slot and
 of the run state, so the scan copy RAMs take their address and enable
 straight from flops. The flag keeps the scan running past 2^47 cycles of one
@@ -474,9 +474,10 @@ it was selectable in ``c + 1`` through the holding-set prediction of the select
 stage, and it can be committed in ``c + 2``. Its own delta and formation fields are
 in the flop arrays at the end of ``c + 1``, which is when its commit in ``c + 2``
 reads them. A flow enabled by a write performed in ``w`` gets
-``I_0 = w + 2 + offset``. The write registers ``w`` and the offset, and the sum
+``I_0 = w + 2 + offset``. The write registers the enable base (``w + 2``, the
+formation's copy of the run cycle) in ``w`` itself, with the offset, and the sum
 is added in the enable's formation slot, where the order stage compares it as a
-three-operand sum, and registered for F1. The cell uses the
+three-operand sum of base, offset and the other due, and registered for F1. The cell uses the
 formation slot of ``w + 1`` and is placed in ``w + 3``. A commit in ``w + 1``,
 whether it chooses or drops, takes that slot, so the cell then uses the slot of
 ``w + 2`` and is placed in ``w + 4``, as the specification states. One formation
@@ -716,7 +717,8 @@ cycles. The difference is split into 24-bit halves ahead of the register, with
 both high differences formed and one picked by the low borrow. The eligibility
 bits compare against the registers ``now + 3`` and ``now + 4``, which wrap with
 the run cycle. The builder's due test takes the sign of ``limit - due`` in the
-same way, with the limit registered as the previous run cycle plus 3.
+same way, with the limit registered from a copy of the run cycle at ``now + 3``,
+so it holds the previous run cycle plus 3.
 
 A formal property checks the compare functions with free 51-bit signed values
 ``A`` and ``B`` less than 2^47 apart: ``cycle_lt(A mod 2^48, B mod 2^48)`` equals

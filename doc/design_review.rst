@@ -351,6 +351,54 @@ was reviewed as a change of the manual's credit paragraph before the RTL.
      - ``test_top_credits`` (``CeilingWrites``), ``test_credit`` (unit)
 
 
+Run cycle copies
+----------------
+
+The copies of the run cycle (design manual, Flow scheduler, Run cycle and its
+copies) were reviewed before their RTL by a reviewer who had only the
+requirements, that subsection with the rest of the scheduler section, and the
+interface specification's run and emission rules. The reviewer worked each copy
+from reset through idle cycles, the start event and the cycle after it, a stop
+and flush, a second run and a reset in mid-run, the builder's due limit and
+slip with a first beat held by ``tready``, the scan flag against the sign
+compare it replaces, and enables during idle, during the start sequencer and in
+the start cycle. It found no fault. Rows K1 to K3 are the points the text left
+open, which the manual now settles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - K1
+     - The due limit does not follow the rule of the other copies in the cycle
+       after the start event, so an assertion written as ``limit == now + 2``
+       fires at every start.
+     - low
+     - The limit is a register loaded from a copy at ``now + 3``, which follows
+       the common rule, so it is the previous ``now`` plus 3 in every cycle.
+       The builder checks the copy against its own ``now`` copy, and the top
+       checks that copy against the scheduler's run cycle.
+     - every top-level test (``BuilderRunCycleInStep``, ``LimitBaseInStep``)
+   * - K2
+     - "Live" was not defined for the scan flag. If a quiesce cleared it, the
+       flag would never be set again in that run and the wheel would stop
+       merging.
+     - low
+     - The manual defines live as the run states from the cycle after the start
+       event to the stop, which a quiesce does not change.
+     - ``test_top_credit_recovery``, every top-level test (``ScanFlagInStep``)
+   * - K3
+     - How the scan slot reaching ``-4`` is detected was not stated.
+     - low
+     - The manual states an equality of the slot with ``-5`` in the cycle
+       before, which holds because the slot counts up by one from below.
+     - ``test_sched`` (unit, ``ScanFlagInStep``)
+
 Statistics reserved slots
 -------------------------
 
