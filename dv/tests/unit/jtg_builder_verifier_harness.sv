@@ -1,3 +1,5 @@
+`include "jtg_assert.svh"
+
 module jtg_builder_verifier_harness
   import jtg_pkg::*;
 #(
@@ -17,6 +19,7 @@ module jtg_builder_verifier_harness
     input  time_t  step_value_i,
     input  logic   running_i,
     input  cycle_t run_base_i,
+    input  logic   aligned_i,
     output cycle_t time_cycle_o,
     output time_t  time_now_o,
     output epoch_t time_epoch_o,
@@ -128,14 +131,15 @@ module jtg_builder_verifier_harness
   assign run_cycle = time_q.cycle + run_base_i;
 
   jtg_builder #(
-      .PORT(PORT)
+      .PORT          (PORT),
+      .FLOWS_PER_PORT(FLOWS_PER_PORT)
   ) u_builder (
       .clk_i,
       .rst_ni      (rst_n),
       .time_i      (time_q),
       .time_ahead_i(ahead_q),
       .tx_corr_i,
-      .run_cycle_i (run_cycle),
+      .start_i     (1'b0),
       .running_i,
       .desc_valid_i,
       .desc_i      (desc),
@@ -152,6 +156,11 @@ module jtg_builder_verifier_harness
       .idle_o,
       .tx_event_o  (tx_event)
   );
+
+  // builder copies, once the testbench has deposited them
+  `JTG_ASSERT_CLK(RunCycleAligned, !aligned_i || u_builder.run_cycle == run_cycle, clk_i, rst_n)
+  `JTG_ASSERT_CLK(DueLimitAligned, !aligned_i || u_builder.due_limit_q == run_cycle + cycle_t'(2),
+                  clk_i, rst_n)
 
   assign accept_flow_o = accept.flow;
   assign accept_slip_o = accept.slip;

@@ -15,6 +15,7 @@ SOURCES = [
     "rtl/jtg_pkg.sv",
     "rtl/jtg_cell_pkg.sv",
     "rtl/jtg_builder_pkg.sv",
+    "rtl/jtg_run_cycle.sv",
     "rtl/jtg_builder.sv",
     "rtl/jtg_verifier_popcount.sv",
     "rtl/jtg_verifier_latency.sv",
@@ -29,6 +30,7 @@ PARAMETER_SETS = [
 TIMEOUT_S = 600
 
 MASK8 = 0xFF
+MASK24 = (1 << 24) - 1
 MASK31 = 0x7FFF_FFFF
 MASK48 = (1 << 48) - 1
 MASK64 = (1 << 64) - 1
@@ -37,6 +39,7 @@ BEAT_BYTES = 32
 MAX_BEATS = 8
 LENGTHS = list(range(64, 257, 4))
 INC = 0x0002_9AAA  # integer part of the reset increment
+DUE_LIMIT_LEAD = 3  # lead of the builder's due limit copy
 BIT_ERROR_BITS = 11
 
 # packed layouts, most significant field first
@@ -141,6 +144,16 @@ def signed64(value: int) -> int:
     return value - (1 << 64) if value >> 63 else value
 
 
+def set_count(counter, value: int):
+    """Writes the register of a run cycle copy, held whole or in two halves."""
+    value &= MASK48
+    if hasattr(counter, "count_q"):
+        counter.count_q.value = value
+    else:
+        counter.low_q.value = value & MASK24
+        counter.high_q.value = value >> 24
+
+
 # testbench
 
 @dataclass
@@ -204,6 +217,7 @@ class Bench:
         dut.step_value_i.value = 0
         dut.running_i.value = 1
         dut.run_base_i.value = self.run_base & MASK48
+        dut.aligned_i.value = 0
         dut.tx_corr_i.value = self.tx_corr & MASK64
         dut.rx_corr_i.value = self.rx_corr & MASK64
         dut.desc_valid_i.value = 0
@@ -222,7 +236,23 @@ class Bench:
         await ClockCycles(dut.clk_i, 3)
         await FallingEdge(dut.clk_i)
         dut.init_done_i.value = 1
+        self.align_run_cycle()
         cocotb.start_soon(self.loop())
+
+    def align_run_cycle(self):
+        """Sets the builder's run cycle copies to the run cycle of this cycle.
+
+        Called at a falling edge: the writes are applied in the ReadWrite phase
+        of the same time step, so the copies hold these values for the rest of
+        the cycle and count on from the next rising edge.
+        """
+        dut = self.dut
+        builder = dut.u_builder
+        run_cycle = dut.time_cycle_o.value.to_unsigned() + self.run_base
+        set_count(builder.u_run_cycle, run_cycle)
+        set_count(builder.u_limit_base, run_cycle + DUE_LIMIT_LEAD)
+        builder.due_limit_q.value = (run_cycle + DUE_LIMIT_LEAD - 1) & MASK48
+        dut.aligned_i.value = 1
 
     async def loop(self):
         dut = self.dut
