@@ -44,6 +44,9 @@ foreach dir $includes { lappend rtl_args -include $dir }
 foreach name $opt(defines) { lappend rtl_args -define $name }
 foreach pair $opt(params) { lappend rtl_args -parameter $pair }
 foreach name $opt(blackbox) { lappend rtl_args -blackbox $name }
+# The RTL copies some registers on purpose to cut their fanout (the run cycle's
+# copies), so registers equal to others are kept apart.
+set_keep_registers
 read_rtl {*}$rtl_args $sources
 link_design $opt(top)
 read_sdc $opt(sdc)
