@@ -14,7 +14,7 @@ queue and late queue keeps its head and second in flops with its size class,
 the second is refilled through one due store per port, the fine slot word
 carries each list's second, and the late-queue links are written by holding
 entry. The choice runs in the order stage (``jtg_sched_order``), the select
-stage (``jtg_sched_select``) and the commit stage in the scheduler's top, and
+stage (``jtg_sched_select``) and the commit stage (``jtg_sched_commit``), and
 the holding set keeps its entries in ``jtg_sched_hold``. The formation reads
 its flop arrays (``jtg_sched_fields``) with the registered selection in the
 commit cycle, forms the successor's due ``D_{j+1}`` there and registers it, and
@@ -378,10 +378,11 @@ the next cycle, because the start sequencer forms every enabled flow first.
 Commit stage
 ~~~~~~~~~~~~
 
-In cycle ``c`` the commit takes place when the selection is valid, the run is
-active and not stopping, the port is not quiesced and the builder's slot is free
-(``desc_ready``, a builder register). The commit chooses the cell unless it is
-stale, in which case it drops it.
+The commit stage is the unit ``jtg_sched_commit``, which also holds the port's
+cell store and due store. In cycle ``c`` the commit takes place when the
+selection is valid, the run is active and not stopping, the port is not quiesced
+and the builder's slot is free (``desc_ready``, a builder register). The commit
+chooses the cell unless it is stale, in which case it drops it.
 
 .. list-table:: Commit outputs
    :header-rows: 1

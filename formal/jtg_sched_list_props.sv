@@ -457,7 +457,7 @@ bind jtg_sched jtg_sched_list_props #(
     .move_flow          (move_flow),
     .pop_wheel          (pop_wheel),
     .pop_late           (pop_late),
-    .chose_q            (chose_q),
+    .chose_q            (u_commit.chose_q),
     .choose             (commit),
     .choice_flow        (sel_flow),
     .choice_due         (sel_due)

@@ -382,26 +382,11 @@ module jtg_sched
       .migrating_o    (migrating)
   );
 
-  // due store, read by the refill of a queue's second
-  logic refill_any;
+  // refill of a queue's second
   logic [FlowBits-1:0] refill_next;
   cycle_t refill_due;
 
   assign refill_next = link_read_next[0];
-
-  jtg_ram_1r1w #(
-      .DEPTH(FLOWS_PER_PORT),
-      .WIDTH(CycleBits)
-  ) u_due (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .read_i      (refill_any),
-      .read_addr_i (refill_next),
-      .read_data_o (refill_due),
-      .write_i     (place && !clear),
-      .write_addr_i(place_flow),
-      .write_data_i(place_due)
-  );
 
   // channel queues
   logic [NumChannels-1:0] move;
@@ -478,8 +463,6 @@ module jtg_sched
   end
 
   // one channel refills at a time
-  assign refill_any = |refill;
-
   always_comb begin
     link_read_flow[0] = '0;
     for (int channel = 0; channel < NumChannels; channel++) begin
@@ -598,50 +581,43 @@ module jtg_sched
       .sel_late_o       (sel_late)
   );
 
-  // commit stage, never in the cycle after a commit
-  logic chose_q;
-  logic commit_open;
-
-  assign commit_open = sel_valid && live && !quiesce_i && !chose_q;
-  assign commit      = commit_open && desc_ready_i;
-  assign pop_wheel   = commit ? sel_wheel : '0;
-  assign pop_late    = commit ? sel_late : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chose_q    <= 1'b0;
-      tx_event_o <= '0;
-    end else begin
-      chose_q            <= commit;
-      tx_event_o.dropped <= commit && stale;
-    end
-  end
-
-  // a stale cell is dropped at the commit without a credit
-  assign desc_valid_o      = commit_open && !stale;
-  assign consume_valid_o   = commit && !stale;
-  assign consume_channel_o = sel_channel;
-
-  assign desc_o            = '{flow : FlowBase | 16'(sel_flow), channel: sel_channel, due: sel_due};
-
-  // cell store, written at the end of F1 and read for the committed cell
-  cell_info_t store_data;
-
-  jtg_ram_1r1w #(
-      .DEPTH(FLOWS_PER_PORT),
-      .WIDTH($bits(cell_info_t))
-  ) u_store (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .read_i      (consume_valid_o),
-      .read_addr_i (sel_flow),
-      .read_data_o (store_data),
-      .write_i     (store_write),
-      .write_addr_i(store_flow),
-      .write_data_i(store_info)
+  // commit stage with the cell and due stores
+  jtg_sched_commit #(
+      .FLOW_BASE     (FlowBase),
+      .FLOWS_PER_PORT(FLOWS_PER_PORT)
+  ) u_commit (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .running_i        (live),
+      .credit_ok_i      (credit_ok_i),
+      .quiesce_i        (quiesce_i),
+      .consume_valid_o  (consume_valid_o),
+      .consume_channel_o(consume_channel_o),
+      .sel_valid_i      (sel_valid),
+      .sel_channel_i    (sel_channel),
+      .sel_flow_i       (sel_flow),
+      .sel_due_i        (sel_due),
+      .sel_wheel_i      (sel_wheel),
+      .sel_late_i       (sel_late),
+      .stale_i          (stale),
+      .commit_o         (commit),
+      .pop_wheel_o      (pop_wheel),
+      .pop_late_o       (pop_late),
+      .desc_valid_o     (desc_valid_o),
+      .desc_o           (desc_o),
+      .desc_store_o     (desc_store_o),
+      .desc_ready_i     (desc_ready_i),
+      .tx_event_o       (tx_event_o),
+      .store_write_i    (store_write),
+      .store_flow_i     (store_flow),
+      .store_info_i     (store_info),
+      .place_i          (place && !clear),
+      .place_flow_i     (place_flow),
+      .place_due_i      (place_due),
+      .refill_i         (refill),
+      .refill_next_i    (refill_next),
+      .refill_due_o     (refill_due)
   );
-
-  assign desc_store_o = '{tag: store_data.tag, length: store_data.length, seq: store_data.seq};
 
   // unused inputs of the shared interface
   logic unused;
@@ -654,10 +630,6 @@ module jtg_sched
 
   `JTG_ASSERT_STATIC(FlowsPowerOfTwo, FLOWS_PER_PORT == (1 << FlowBits))
   `JTG_ASSERT_STATIC(PortInRange, PORT < NUM_PORTS)
-  `JTG_ASSERT(ConsumeWithCredit, consume_valid_o |-> credit_ok_i[consume_channel_o])
-  `JTG_ASSERT(NoChoiceWhenQuiesced, quiesce_i |-> !consume_valid_o)
-  `JTG_ASSERT(BuilderBusyAfterChoice, consume_valid_o |=> !desc_ready_i)
-  `JTG_ASSERT_KNOWN(DescValidKnown, desc_valid_o)
   `JTG_ASSERT(CommitDueReached, commit |-> !cycle_lt(run_cycle_q + cycle_t'(ChoiceLead), sel_due))
 
   // the popped cell is the selected one
@@ -672,7 +644,7 @@ module jtg_sched
   // a refill reads a next pointer that no port writes in that cycle
   for (genvar port = 0; port < LinkWrites; port++) begin : g_refill_link
     `JTG_ASSERT(RefillReadsSettledLink,
-                refill_any |-> !(link_write[port] && link_flow[port] == link_read_flow[0]))
+                |refill |-> !(link_write[port] && link_flow[port] == link_read_flow[0]))
   end
 
 endmodule

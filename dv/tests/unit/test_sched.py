@@ -43,6 +43,7 @@ SOURCES = [
     "rtl/sched/jtg_sched_gap.sv",
     "rtl/sched/jtg_sched_fields.sv",
     "rtl/sched/jtg_sched_form.sv",
+    "rtl/sched/jtg_sched_commit.sv",
     "rtl/sched/jtg_sched.sv",
     "dv/tests/unit/jtg_sched_harness.sv",
     "formal/jtg_sched_list_props.sv",

@@ -1,0 +1,121 @@
+`include "jtg_assert.svh"
+
+module jtg_sched_commit
+  import jtg_pkg::*;
+  import jtg_sched_pkg::*;
+#(
+    parameter logic [15:0] FLOW_BASE = '0,
+    parameter int unsigned FLOWS_PER_PORT = 512,
+    localparam int unsigned FlowBits = $clog2(FLOWS_PER_PORT)
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           running_i,
+    // credit manager
+    input  logic         [NumChannels-1:0] credit_ok_i,
+    input  logic                           quiesce_i,
+    output logic                           consume_valid_o,
+    output channel_t                       consume_channel_o,
+    // selection record
+    input  logic                           sel_valid_i,
+    input  channel_t                       sel_channel_i,
+    input  logic         [   FlowBits-1:0] sel_flow_i,
+    input  cycle_t                         sel_due_i,
+    input  logic         [NumChannels-1:0] sel_wheel_i,
+    input  logic         [NumChannels-1:0] sel_late_i,
+    input  logic                           stale_i,
+    // commit of this cycle, and the queue heads it takes
+    output logic                           commit_o,
+    output logic         [NumChannels-1:0] pop_wheel_o,
+    output logic         [NumChannels-1:0] pop_late_o,
+    // builder
+    output logic                           desc_valid_o,
+    output desc_commit_t                   desc_o,
+    output desc_store_t                    desc_store_o,
+    input  logic                           desc_ready_i,
+    output tx_event_t                      tx_event_o,
+    // cell store write at the end of F1
+    input  logic                           store_write_i,
+    input  logic         [   FlowBits-1:0] store_flow_i,
+    input  cell_info_t                     store_info_i,
+    // due store, written at placement and read by a queue's refill
+    input  logic                           place_i,
+    input  logic         [   FlowBits-1:0] place_flow_i,
+    input  cycle_t                         place_due_i,
+    input  logic         [NumChannels-1:0] refill_i,
+    input  logic         [   FlowBits-1:0] refill_next_i,
+    output cycle_t                         refill_due_o
+);
+
+  // never in the cycle after a commit
+  logic chose_q;
+  logic commit_open;
+  logic commit;
+
+  assign commit_open = sel_valid_i && running_i && !quiesce_i && !chose_q;
+  assign commit      = commit_open && desc_ready_i;
+  assign commit_o    = commit;
+  assign pop_wheel_o = commit ? sel_wheel_i : '0;
+  assign pop_late_o  = commit ? sel_late_i : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chose_q    <= 1'b0;
+      tx_event_o <= '0;
+    end else begin
+      chose_q            <= commit;
+      tx_event_o.dropped <= commit && stale_i;
+    end
+  end
+
+  // a stale cell is dropped at the commit without a credit
+  assign desc_valid_o = commit_open && !stale_i;
+  assign consume_valid_o = commit && !stale_i;
+  assign consume_channel_o = sel_channel_i;
+
+  assign desc_o = '{flow : FLOW_BASE | 16'(sel_flow_i), channel: sel_channel_i, due: sel_due_i};
+
+  // cell store, read for the committed cell
+  cell_info_t store_data;
+
+  jtg_ram_1r1w #(
+      .DEPTH(FLOWS_PER_PORT),
+      .WIDTH($bits(cell_info_t))
+  ) u_store (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .read_i      (consume_valid_o),
+      .read_addr_i (sel_flow_i),
+      .read_data_o (store_data),
+      .write_i     (store_write_i),
+      .write_addr_i(store_flow_i),
+      .write_data_i(store_info_i)
+  );
+
+  assign desc_store_o = '{tag: store_data.tag, length: store_data.length, seq: store_data.seq};
+
+  // due store, one channel refills at a time
+  logic refill_any;
+
+  assign refill_any = |refill_i;
+
+  jtg_ram_1r1w #(
+      .DEPTH(FLOWS_PER_PORT),
+      .WIDTH(CycleBits)
+  ) u_due (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .read_i      (refill_any),
+      .read_addr_i (refill_next_i),
+      .read_data_o (refill_due_o),
+      .write_i     (place_i),
+      .write_addr_i(place_flow_i),
+      .write_data_i(place_due_i)
+  );
+
+  `JTG_ASSERT(ConsumeWithCredit, consume_valid_o |-> credit_ok_i[consume_channel_o])
+  `JTG_ASSERT(NoChoiceWhenQuiesced, quiesce_i |-> !consume_valid_o)
+  `JTG_ASSERT(BuilderBusyAfterChoice, consume_valid_o |=> !desc_ready_i)
+  `JTG_ASSERT_KNOWN(DescValidKnown, desc_valid_o)
+
+endmodule
