@@ -257,27 +257,32 @@ module jtg_sched_select
     end
   end
 
-  // selection record
-  view_set_t chosen;
+  // selection record, each channel's pick read out beside the winner's search
+  logic [NumChannels-1:0][FlowBits-1:0] pick_flow;
+  cycle_t [NumChannels-1:0] pick_due;
   channel_t chosen_channel;
   logic [FlowBits-1:0] chosen_flow;
   cycle_t chosen_due;
 
   always_comb begin
-    chosen = '0;
-    chosen_channel = '0;
     for (int channel = 0; channel < NumChannels; channel++) begin
-      if (winner[channel]) begin
-        chosen = pick[channel];
-        chosen_channel = channel_t'(channel);
+      pick_flow[channel] = '0;
+      pick_due[channel]  = '0;
+      for (int item = 0; item < ViewItems; item++) begin
+        if (pick[channel][item]) begin
+          pick_flow[channel] = flow_of[item];
+          pick_due[channel]  = due_of[item];
+        end
       end
     end
+    chosen_channel = '0;
     chosen_flow = '0;
-    chosen_due  = '0;
-    for (int item = 0; item < ViewItems; item++) begin
-      if (chosen[item]) begin
-        chosen_flow = flow_of[item];
-        chosen_due  = due_of[item];
+    chosen_due = '0;
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      if (winner[channel]) begin
+        chosen_channel = channel_t'(channel);
+        chosen_flow = pick_flow[channel];
+        chosen_due = pick_due[channel];
       end
     end
   end
