@@ -15,40 +15,68 @@ module jtg_run_cycle
   localparam int unsigned SegmentBits = 12;
   localparam int unsigned Segments = (CycleBits + SegmentBits - 1) / SegmentBits;
   localparam int unsigned PaddedBits = Segments * SegmentBits;
-  localparam cycle_t LoadValue = run_start_cycle(FLOWS_PER_PORT) + LEAD;
-  localparam logic [PaddedBits-1:0] LeadPadded = PaddedBits'(LEAD);
-  localparam logic [PaddedBits-1:0] LoadPadded = PaddedBits'(LoadValue);
 
-  // Each segment counts when every segment below it is all ones, so no carry runs through more
-  // than one segment.
-  logic [PaddedBits-1:0] count_q;
-  logic [Segments-1:0] segment_full;
-  logic [Segments-1:0] segment_step;
+  typedef logic [SegmentBits-1:0] segment_t;
+  typedef logic [PaddedBits-1:0] padded_t;
+  typedef logic [Segments-1:0] steps_t;
+
+  // segment k counts in the next cycle when every segment below it is all ones
+  function automatic steps_t steps_of(padded_t value);
+    steps_t steps;
+    steps[0] = 1'b1;
+    for (int segment = 1; segment < Segments; segment++) begin
+      steps[segment] = steps[segment-1] && &value[(segment-1)*SegmentBits+:SegmentBits];
+    end
+    return steps;
+  endfunction
+
+  localparam padded_t LeadPadded = PaddedBits'(LEAD);
+  localparam padded_t LoadPadded = PaddedBits'(run_start_cycle(FLOWS_PER_PORT) + LEAD);
+  localparam steps_t LeadSteps = steps_of(LeadPadded);
+  localparam steps_t LoadSteps = steps_of(LoadPadded);
+
+  // The carries into the segments are registered, so no carry runs through more than one
+  // segment. The output is a register of its own, so the consumers' fanout stays off the count.
+  padded_t count_q;
+  padded_t count_d;
+  steps_t step_q;
+  steps_t step_d;
+  padded_t out_q;
 
   always_comb begin
     logic below_full;
+    for (int segment = 0; segment < Segments; segment++) begin
+      count_d[segment*SegmentBits+:SegmentBits] = count_q[segment*SegmentBits+:SegmentBits] +
+          segment_t'(step_q[segment]);
+    end
     below_full = 1'b1;
     for (int segment = 0; segment < Segments; segment++) begin
-      segment_full[segment] = &count_q[segment*SegmentBits+:SegmentBits];
-      segment_step[segment] = below_full;
-      below_full = below_full && segment_full[segment];
+      step_d[segment] = below_full;
+      below_full = below_full && (step_q[segment] ?
+          count_q[segment*SegmentBits+:SegmentBits] == segment_t'('1) - 1'b1 :
+          &count_q[segment*SegmentBits+:SegmentBits]);
+    end
+    if (start_i) begin
+      count_d = LoadPadded;
+      step_d  = LoadSteps;
     end
   end
 
-  for (genvar segment = 0; segment < Segments; segment++) begin : g_segment
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        count_q[segment*SegmentBits+:SegmentBits] <= LeadPadded[segment*SegmentBits+:SegmentBits];
-      end else if (start_i) begin
-        count_q[segment*SegmentBits+:SegmentBits] <= LoadPadded[segment*SegmentBits+:SegmentBits];
-      end else if (segment_step[segment]) begin
-        count_q[segment*SegmentBits+:SegmentBits] <= count_q[segment*SegmentBits+:SegmentBits] + 1'b1;
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= LeadPadded;
+      step_q  <= LeadSteps;
+      out_q   <= LeadPadded;
+    end else begin
+      count_q <= count_d;
+      step_q  <= step_d;
+      out_q   <= count_d;
     end
   end
 
-  assign count_o = count_q[CycleBits-1:0];
+  assign count_o = out_q[CycleBits-1:0];
 
-  `JTG_ASSERT_KNOWN(CountKnown, count_o)
+  `JTG_ASSERT(StepsMatchCount, step_q == steps_of(count_q))
+  `JTG_ASSERT(OutputMatchesCount, out_q == count_q)
 
 endmodule

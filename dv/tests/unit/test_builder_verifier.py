@@ -30,7 +30,6 @@ PARAMETER_SETS = [
 TIMEOUT_S = 600
 
 MASK8 = 0xFF
-MASK24 = (1 << 24) - 1
 MASK31 = 0x7FFF_FFFF
 MASK48 = (1 << 48) - 1
 MASK64 = (1 << 64) - 1
@@ -145,13 +144,16 @@ def signed64(value: int) -> int:
 
 
 def set_count(counter, value: int):
-    """Writes the register of a run cycle copy, held whole or in two halves."""
+    """Writes a run cycle copy: its count, its output register and its segment carries."""
     value &= MASK48
-    if hasattr(counter, "count_q"):
-        counter.count_q.value = value
-    else:
-        counter.low_q.value = value & MASK24
-        counter.high_q.value = value >> 24
+    counter.count_q.value = value
+    counter.out_q.value = value
+    steps, below_full = 0, True
+    for segment in range(4):
+        if below_full:
+            steps |= 1 << segment
+        below_full = below_full and ((value >> (12 * segment)) & 0xFFF) == 0xFFF
+    counter.step_q.value = steps
 
 
 # testbench
