@@ -17,18 +17,19 @@ module jtg_sched_links #(
 
   logic [FlowBits-1:0] next_q[FLOWS];
 
-  // list contents are data, so they are not reset
+  // List contents are data, so they are not reset. At most one port writes an entry in a
+  // cycle, so the written value is an or of the hitting ports rather than a priority chain.
   for (genvar flow = 0; flow < FLOWS; flow ++) begin : g_entry
     logic                hit;
     logic [FlowBits-1:0] value;
 
     always_comb begin
       hit   = 1'b0;
-      value = next_q[flow];
+      value = '0;
       for (int port = 0; port < WRITES; port++) begin
         if (write_i[port] && write_flow_i[port] == FlowBits'(flow)) begin
           hit   = 1'b1;
-          value = write_next_i[port];
+          value = value | write_next_i[port];
         end
       end
     end
