@@ -117,6 +117,13 @@ of the run state, so the scan copy RAMs take their address and enable
 straight from flops. The flag keeps the scan running past 2^47 cycles of one
 run, where a sign compare with the first slot would have stopped it.
 
+Each copy counts in four 12-bit segments. The carry into each segment is a
+register, set when every segment below it will be all ones in the next cycle,
+so no carry runs through more than one segment. The count that the consumers
+read is a second register loaded with the same value, so their fanout stays off
+the counting logic. Synthesis keeps registers that equal others apart, so the
+copies of one value stay separate.
+
 An assertion in the unit above each copy compares the copy with ``now`` plus
 its lead in every cycle out of reset, so a copy that drifts fails every test.
 
@@ -603,7 +610,9 @@ sequence are read once, for the committed flow.
 The late-queue links are written by holding entry (six entries and the cell being
 placed) instead of by channel, because at most seven cells can move in a cycle. The
 next-pointer array therefore has 19 write ports instead of 20. No two ports write
-one entry in a cycle. The item registers and order bits hold about 3,000 flops a
+one entry in a cycle, so each entry takes the or of the values of the ports that
+hit it rather than a priority chain through all 19, and an assertion checks the
+single writer. The item registers and order bits hold about 3,000 flops a
 port. Against the eight stores of 512 x 105 bits that they replace, a port saves
 about 210 kbit of RAM, after the cell store, the due store, the wider ideal RAM
 and the wider fine slots, and adds about 21,000 flops in the formation arrays.
