@@ -211,8 +211,10 @@ equiv:
 # it is laid out a unit at a time, at the smallest configuration, from the
 # one config and SDC of syn/. Each unit's folder is build/pnr/UNIT/.
 PNR_CONFIG ?= 2_64_32
+# The scheduler, some 150,000 cells at this configuration, is laid out by its
+# parts, and jtg_sched_commit holds the logic of its own module.
 PNR_UNITS := jtg_builder jtg_verifier jtg_checker jtg_stats jtg_control \
-  jtg_credit jtg_slowpath jtg_timebase jtg_sched jtg_sched_form \
+  jtg_credit jtg_slowpath jtg_timebase jtg_sched_form \
   jtg_sched_profile jtg_sched_slip jtg_sched_wheel jtg_sched_queue jtg_sched_order \
   jtg_sched_select jtg_sched_hold jtg_sched_fields jtg_sched_links jtg_sched_commit
 PNR_UNIT ?= jtg_builder
@@ -226,7 +228,6 @@ unit_params_jtg_timebase :=
 unit_params_jtg_credit := NUM_PORTS
 unit_params_jtg_verifier := NUM_PORTS FLOWS_PER_PORT
 unit_params_jtg_slowpath := NUM_PORTS FLOWS_PER_PORT
-unit_params_jtg_sched := NUM_PORTS FLOWS_PER_PORT
 unit_params_jtg_stats := NUM_PORTS FLOWS_PER_PORT
 unit_params_jtg_checker := NUM_PORTS FLOWS_PER_PORT WINDOW
 unit_params_jtg_control := NUM_PORTS FLOWS_PER_PORT WINDOW
