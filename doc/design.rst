@@ -15,7 +15,10 @@ the second is refilled through one due store per port, the fine slot word
 carries each list's second, and the late-queue links are written by holding
 entry. The choice runs in the order stage (``jtg_sched_order``), the select
 stage (``jtg_sched_select``) and the commit stage (``jtg_sched_commit``), and
-the holding set keeps its entries in ``jtg_sched_hold``. The formation reads
+the holding set keeps its entries in ``jtg_sched_hold``. The run state, the run
+cycle, the initialization sweep and the routing of table requests are in
+``jtg_sched_run``, and the scheduler's own module holds only the instances of
+its units. The formation reads
 its flop arrays (``jtg_sched_fields``) with the registered selection in the
 commit cycle, forms the successor's due ``D_{j+1}`` there and registers it, and
 makes the two partial products of the random gap. Stages F1 and F2 are as in
@@ -48,7 +51,7 @@ the committed cell, ``j + 1`` its successor and ``j + 2`` the cell after that.
 Run cycle and its copies
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The run cycle ``now`` is a 48-bit register in the scheduler's top. It is 0
+The run cycle ``now`` is a 48-bit register in the scheduler's run unit. It is 0
 after reset, counts up by one in every cycle, idle ones included, and is
 loaded with the start cycle ``1 - FLOWS_PER_PORT - 16`` in the cycle after the
 start event. Every value that the design needs at a constant offset from
@@ -56,7 +59,7 @@ start event. Every value that the design needs at a constant offset from
 offset and loaded with the start cycle plus that offset by the same start
 event. Each copy therefore equals ``now`` plus its lead in every cycle from
 reset on, and no sum of ``now`` and a constant is formed in logic. The start
-event is formed in the scheduler's top from registers (the time base's start
+event is formed in the run unit from registers (the time base's start
 event, the run state, the sweep and the initialization flag) and is the only
 signal that the copies share with the run cycle. The run cycle register
 itself drives only the control unit's ``RUN_CYCLE`` capture register and
@@ -77,7 +80,7 @@ assertions.
      - migration look-ahead
      - ``now + 6 + 256 * (FineRanges - 2)``
      - start of the next block's migration
-   * - scheduler top
+   * - formation
      - placement horizon
      - ``now + 8``
      - the choice between the wheel and the holding set at placement
@@ -386,7 +389,8 @@ Commit stage
 ~~~~~~~~~~~~
 
 The commit stage is the unit ``jtg_sched_commit``, which also holds the port's
-cell store and due store. In cycle ``c`` the commit takes place when the
+cell store and due store, the late-queue links of the moves and the next-pointer
+read of a refill. In cycle ``c`` the commit takes place when the
 selection is valid, the run is active and not stopping, the port is not quiesced
 and the builder's slot is free (``desc_ready``, a builder register). The commit
 chooses the cell unless it is stale, in which case it drops it.

@@ -39,8 +39,8 @@ module jtg_run_cycle
   // segment. The output is a register of its own, so the consumers' fanout stays off the count.
   padded_t count_q;
   padded_t count_d;
-  steps_t step_q;
-  steps_t step_d;
+  steps_t  step_q;
+  steps_t  step_d;
   padded_t out_q;
 
   always_comb begin

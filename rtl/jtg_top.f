@@ -25,6 +25,7 @@ rtl/sched/jtg_sched_fields.sv
 rtl/sched/jtg_sched_form.sv
 rtl/sched/jtg_sched_profile.sv
 rtl/sched/jtg_sched_slip.sv
+rtl/sched/jtg_sched_run.sv
 rtl/sched/jtg_sched_commit.sv
 rtl/sched/jtg_sched.sv
 rtl/jtg_builder.sv

@@ -46,92 +46,23 @@ module jtg_sched
   localparam int unsigned MoveLinks = HoldingEntries + 1;
   localparam int unsigned LinkWrites = WheelLinks + NumChannels + MoveLinks;
   localparam int unsigned LinkReads = 2;
-  localparam cycle_t StartCycle = run_start_cycle(FLOWS_PER_PORT);
   localparam logic [15:0] FlowBase = 16'(PORT * FLOWS_PER_PORT);
 
-  // initialization sweep of the tables
-  logic [SweepBits-1:0] sweep_count_q;
+  // run control and table routing
+  logic [SweepBits-2:0] sweep_count;
   logic sweep;
-
-  assign sweep = sweep_count_q != SweepBits'(SweepCycles);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sweep_count_q <= '0;
-    end else if (sweep) begin
-      sweep_count_q <= sweep_count_q + 1'b1;
-    end
-  end
-
-  // run control
-  run_state_e state_q;
-  cycle_t run_cycle_q;
-  logic [$clog2(FlushDrainCycles+1)-1:0] flush_count_q;
+  logic sweep_profiles;
   logic start;
-  logic clear;
   logic live;
   logic live_next;
+  logic clear;
   logic start_busy;
-
-  assign start = events_i.start && state_q == RunIdle && init_done_i && !sweep;
-  assign live  = state_q == RunPlace || state_q == RunLive;
-  assign clear = state_q == RunFlush;
-  assign live_next = start || (live && !events_i.stop);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q       <= RunIdle;
-      run_cycle_q   <= '0;
-      flush_count_q <= '0;
-    end else begin
-      run_cycle_q <= start ? StartCycle : run_cycle_q + 1'b1;
-      unique case (state_q)
-        RunIdle: begin
-          if (start) state_q <= RunPlace;
-        end
-        RunPlace, RunLive: begin
-          if (events_i.stop) begin
-            state_q       <= RunFlush;
-            flush_count_q <= '0;
-          end else if (state_q == RunPlace && !start_busy) begin
-            state_q <= RunLive;
-          end
-        end
-        default: begin
-          flush_count_q <= flush_count_q + 1'b1;
-          if (flush_count_q == ($clog2(FlushDrainCycles + 1))'(FlushDrainCycles)) begin
-            state_q <= RunIdle;
-          end
-        end
-      endcase
-    end
-  end
-
-  assign run_cycle_o = run_cycle_q;
-  assign start_o     = start;
-  assign running_o   = state_q != RunIdle;
-  assign flushing_o  = clear;
-
-  // the shadow refill after an apply is reported busy for NumProfiles cycles
-  logic [ProfileBits:0] apply_count_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      apply_count_q <= '0;
-    end else if (events_i.apply) begin
-      apply_count_q <= (ProfileBits + 1)'(NumProfiles);
-    end else if (apply_count_q != '0) begin
-      apply_count_q <= apply_count_q - 1'b1;
-    end
-  end
-
-  assign apply_busy_o = apply_count_q != '0;
-
-  // table routing
+  cycle_t run_cycle;
   logic table_flow;
   logic table_profile;
   logic table_slip;
-  logic table_unknown_q;
+  flow_setup_t flow_write;
+  profile_t profile_write;
   logic flow_done;
   logic [TableDataBits-1:0] flow_data;
   logic profile_done;
@@ -139,59 +70,44 @@ module jtg_sched
   profile_t profile_data;
   logic slip_done;
   logic [4*SlipBits-1:0] slip_data;
-  profile_t profile_write;
-  flow_setup_t flow_write;
-  logic [TableDataBits-1:0] request_data;
 
-  assign request_data = table_req_i.data;
-  assign table_flow = table_req_i.valid && table_req_i.table_id == TableTxFlow;
-  assign table_profile = table_req_i.valid && table_req_i.table_id == TableProfile;
-  assign table_slip = table_req_i.valid && table_req_i.table_id == TableSlip && !table_req_i.write;
+  jtg_sched_run #(
+      .FLOWS_PER_PORT(FLOWS_PER_PORT)
+  ) u_run (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .events_i        (events_i),
+      .init_done_i     (init_done_i),
+      .sweep_o         (sweep),
+      .sweep_index_o   (sweep_count),
+      .sweep_profiles_o(sweep_profiles),
+      .start_busy_i    (start_busy),
+      .start_o         (start),
+      .live_o          (live),
+      .live_next_o     (live_next),
+      .clear_o         (clear),
+      .running_o       (running_o),
+      .run_cycle_o     (run_cycle),
+      .apply_busy_o    (apply_busy_o),
+      .table_req_i     (table_req_i),
+      .table_flow_o    (table_flow),
+      .table_profile_o (table_profile),
+      .table_slip_o    (table_slip),
+      .flow_write_o    (flow_write),
+      .profile_write_o (profile_write),
+      .flow_done_i     (flow_done),
+      .flow_data_i     (flow_data),
+      .profile_done_i  (profile_done),
+      .profile_error_i (profile_error),
+      .profile_data_i  (profile_data),
+      .slip_done_i     (slip_done),
+      .slip_data_i     (slip_data),
+      .table_rsp_o     (table_rsp_o)
+  );
 
-  always_comb begin
-    profile_write.kind     = profile_kind_e'(request_data[2:0]);
-    profile_write.length   = request_data[24:16];
-    profile_write.gap_a    = {request_data[2*AxilDataBits+:8], request_data[AxilDataBits+:32]};
-    profile_write.gap_b    = {request_data[4*AxilDataBits+:8], request_data[3*AxilDataBits+:32]};
-    profile_write.step     = {request_data[6*AxilDataBits+:8], request_data[5*AxilDataBits+:32]};
-    profile_write.burst    = request_data[7*AxilDataBits+:16];
-    flow_write.enable      = request_data[0];
-    flow_write.channel     = request_data[3:1];
-    flow_write.profile     = request_data[9:4];
-    flow_write.tag         = request_data[31:16];
-    flow_write.initial_seq = request_data[AxilDataBits+:SeqBits];
-    flow_write.offset      = request_data[2*AxilDataBits+:18];
-    flow_write.seed        = request_data[3*AxilDataBits+:32];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      table_unknown_q <= 1'b0;
-    end else begin
-      table_unknown_q <= table_req_i.valid && !table_flow && !table_profile && !table_slip;
-    end
-  end
-
-  always_comb begin
-    table_rsp_o = '0;
-    table_rsp_o.done = flow_done || profile_done || slip_done || table_unknown_q;
-    table_rsp_o.error = profile_error || table_unknown_q;
-    if (flow_done) begin
-      table_rsp_o.data = flow_data;
-    end else if (profile_done) begin
-      table_rsp_o.data[2:0] = profile_data.kind;
-      table_rsp_o.data[24:16] = profile_data.length;
-      table_rsp_o.data[AxilDataBits+:32] = profile_data.gap_a[31:0];
-      table_rsp_o.data[2*AxilDataBits+:8] = profile_data.gap_a[GapBits-1:32];
-      table_rsp_o.data[3*AxilDataBits+:32] = profile_data.gap_b[31:0];
-      table_rsp_o.data[4*AxilDataBits+:8] = profile_data.gap_b[GapBits-1:32];
-      table_rsp_o.data[5*AxilDataBits+:32] = profile_data.step[31:0];
-      table_rsp_o.data[6*AxilDataBits+:8] = profile_data.step[GapBits-1:32];
-      table_rsp_o.data[7*AxilDataBits+:16] = profile_data.burst;
-    end else if (slip_done) begin
-      table_rsp_o.data[4*SlipBits-1:0] = slip_data;
-    end
-  end
+  assign run_cycle_o = run_cycle;
+  assign start_o     = start;
+  assign flushing_o  = clear;
 
   // selection record, registered by the select stage
   logic sel_valid;
@@ -223,7 +139,9 @@ module jtg_sched
   logic [FlowBits-1:0] store_flow;
   cell_info_t store_info;
   logic place;
-  logic place_start;
+  logic place_wheel;
+  logic place_hold;
+  logic place_view;
   logic [FlowBits-1:0] place_flow;
   channel_t place_channel;
   cycle_t place_due;
@@ -236,7 +154,7 @@ module jtg_sched
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .sweep_i          (sweep),
-      .sweep_flow_i     (sweep_count_q[FlowBits-1:0]),
+      .sweep_flow_i     (sweep_count[FlowBits-1:0]),
       .running_i        (live),
       .flush_i          (clear),
       .choose_i         (commit),
@@ -265,7 +183,9 @@ module jtg_sched
       .store_flow_o     (store_flow),
       .store_info_o     (store_info),
       .place_o          (place),
-      .place_start_o    (place_start),
+      .place_wheel_o    (place_wheel),
+      .place_hold_o     (place_hold),
+      .place_view_o     (place_view),
       .place_flow_o     (place_flow),
       .place_channel_o  (place_channel),
       .place_due_o      (place_due),
@@ -282,8 +202,8 @@ module jtg_sched
   jtg_sched_profile u_profile (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .sweep_i       (sweep && sweep_count_q < SweepBits'(NumProfiles)),
-      .sweep_index_i (sweep_count_q[ProfileBits-1:0]),
+      .sweep_i       (sweep_profiles),
+      .sweep_index_i (sweep_count[ProfileBits-1:0]),
       .apply_i       (events_i.apply),
       .form_read_i   (profile_read),
       .form_index_i  (profile_index),
@@ -304,7 +224,7 @@ module jtg_sched
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .sweep_i      (sweep),
-      .sweep_flow_i (sweep_count_q[FlowBits-1:0]),
+      .sweep_flow_i (sweep_count[FlowBits-1:0]),
       .accept_i     (accept_valid_i),
       .accept_flow_i(accept_i.flow[FlowBits-1:0]),
       .accept_slip_i(accept_i.slip),
@@ -315,24 +235,6 @@ module jtg_sched
       .table_done_o (slip_done),
       .table_data_o (slip_data)
   );
-
-  // placement: far cells go to the wheel, near ones to the holding set
-  cycle_t place_horizon;
-  logic place_wheel;
-  logic place_hold;
-
-  jtg_run_cycle #(
-      .FLOWS_PER_PORT(FLOWS_PER_PORT),
-      .LEAD          (cycle_t'(PlacementThreshold))
-  ) u_place_horizon (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .start_i(start),
-      .count_o(place_horizon)
-  );
-
-  assign place_wheel = place && (place_start || !cycle_lt(place_due, place_horizon));
-  assign place_hold = place && !place_wheel;
 
   // next pointers
   logic [LinkWrites-1:0] link_write;
@@ -371,7 +273,7 @@ module jtg_sched
       .clear_i        (clear),
       .start_i        (start),
       .live_next_i    (live_next),
-      .place_i        (place_wheel && !clear),
+      .place_i        (place_wheel),
       .place_flow_i   (place_flow),
       .place_channel_i(place_channel),
       .place_due_i    (place_due),
@@ -459,25 +361,6 @@ module jtg_sched
     );
   end
 
-  // late links by holding entry, at most one mover a channel
-  for (genvar index = 0; index < MoveLinks; index++) begin : g_move_link
-    localparam int unsigned MoveLink = WheelLinks + NumChannels + index;
-
-    assign link_write[MoveLink] = move_item[index] && late_link[item_channel[index]];
-    assign link_flow[MoveLink]  = late_tail[item_channel[index]];
-    assign link_next[MoveLink]  = item_flow[index];
-  end
-
-  // one channel refills at a time
-  always_comb begin
-    link_read_flow[0] = '0;
-    for (int channel = 0; channel < NumChannels; channel++) begin
-      if (refill[channel]) begin
-        link_read_flow[0] = refill_flow[channel];
-      end
-    end
-  end
-
   // holding set
   logic [HoldingEntries-1:0] hold_valid;
   logic [HoldingEntries-1:0][FlowBits-1:0] hold_flow;
@@ -492,7 +375,7 @@ module jtg_sched
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (clear),
-      .place_i        (place_hold && !clear),
+      .place_i        (place_hold),
       .place_flow_i   (place_flow),
       .place_channel_i(place_channel),
       .place_due_i    (place_due),
@@ -563,7 +446,7 @@ module jtg_sched
       .hold_due_i       (hold_due),
       .hold_older_i     (hold_older),
       .hold_fresh_i     (hold_fresh),
-      .placed_i         (place && !place_start && !clear),
+      .placed_i         (place_view),
       .placed_flow_i    (place_flow),
       .placed_channel_i (place_channel),
       .placed_due_i     (place_due),
@@ -593,63 +476,72 @@ module jtg_sched
       .FLOW_BASE     (FlowBase),
       .FLOWS_PER_PORT(FLOWS_PER_PORT)
   ) u_commit (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .running_i        (live),
-      .credit_ok_i      (credit_ok_i),
-      .quiesce_i        (quiesce_i),
-      .consume_valid_o  (consume_valid_o),
-      .consume_channel_o(consume_channel_o),
-      .sel_valid_i      (sel_valid),
-      .sel_channel_i    (sel_channel),
-      .sel_flow_i       (sel_flow),
-      .sel_due_i        (sel_due),
-      .sel_wheel_i      (sel_wheel),
-      .sel_late_i       (sel_late),
-      .stale_i          (stale),
-      .commit_o         (commit),
-      .pop_wheel_o      (pop_wheel),
-      .pop_late_o       (pop_late),
-      .desc_valid_o     (desc_valid_o),
-      .desc_o           (desc_o),
-      .desc_store_o     (desc_store_o),
-      .desc_ready_i     (desc_ready_i),
-      .tx_event_o       (tx_event_o),
-      .store_write_i    (store_write),
-      .store_flow_i     (store_flow),
-      .store_info_i     (store_info),
-      .place_i          (place && !clear),
-      .place_flow_i     (place_flow),
-      .place_due_i      (place_due),
-      .refill_i         (refill),
-      .refill_next_i    (refill_next),
-      .refill_due_o     (refill_due)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .running_i         (live),
+      .credit_ok_i       (credit_ok_i),
+      .quiesce_i         (quiesce_i),
+      .consume_valid_o   (consume_valid_o),
+      .consume_channel_o (consume_channel_o),
+      .sel_valid_i       (sel_valid),
+      .sel_channel_i     (sel_channel),
+      .sel_flow_i        (sel_flow),
+      .sel_due_i         (sel_due),
+      .sel_wheel_i       (sel_wheel),
+      .sel_late_i        (sel_late),
+      .stale_i           (stale),
+      .commit_o          (commit),
+      .pop_wheel_o       (pop_wheel),
+      .pop_late_o        (pop_late),
+      .desc_valid_o      (desc_valid_o),
+      .desc_o            (desc_o),
+      .desc_store_o      (desc_store_o),
+      .desc_ready_i      (desc_ready_i),
+      .tx_event_o        (tx_event_o),
+      .store_write_i     (store_write),
+      .store_flow_i      (store_flow),
+      .store_info_i      (store_info),
+      .place_i           (place),
+      .place_flow_i      (place_flow),
+      .place_due_i       (place_due),
+      .refill_i          (refill),
+      .refill_flow_i     (refill_flow),
+      .refill_read_flow_o(link_read_flow[0]),
+      .refill_next_i     (refill_next),
+      .refill_due_o      (refill_due),
+      .move_item_i       (move_item),
+      .item_flow_i       (item_flow),
+      .item_channel_i    (item_channel),
+      .late_link_i       (late_link),
+      .late_tail_i       (late_tail),
+      .move_link_o       (link_write[LinkWrites-1:WheelLinks+NumChannels]),
+      .move_link_flow_o  (link_flow[LinkWrites-1:WheelLinks+NumChannels]),
+      .move_link_next_o  (link_next[LinkWrites-1:WheelLinks+NumChannels])
   );
 
   // unused inputs of the shared interface
   logic unused;
 
-  assign unused = ^{time_i, events_i.snapshot, request_data[TableDataBits-1:7*AxilDataBits+16],
-                    request_data[7*AxilDataBits-1:6*AxilDataBits+8],
-                    request_data[5*AxilDataBits-1:4*AxilDataBits+8],
-                    request_data[3*AxilDataBits-1:2*AxilDataBits+8], request_data[15:10], accept_i.flow[15:FlowBits], migrating,
+  assign unused = ^{time_i, accept_i.flow[15:FlowBits], migrating,
                     table_req_i.index[TableIndexBits-1:FlowBits], enabled};
 
   `JTG_ASSERT_STATIC(FlowsPowerOfTwo, FLOWS_PER_PORT == (1 << FlowBits))
   `JTG_ASSERT_STATIC(PortInRange, PORT < NUM_PORTS)
-  `JTG_ASSERT(CommitDueReached, commit |-> !cycle_lt(run_cycle_q + cycle_t'(ChoiceLead), sel_due))
+  `JTG_ASSERT(CommitDueReached, commit |-> !cycle_lt(run_cycle + cycle_t'(ChoiceLead), sel_due))
 
   // every copy of the run cycle in step with it, and the scan flag with the sign compare it
   // replaces
-  `JTG_ASSERT(PlaceHorizonInStep, place_horizon == run_cycle_q + cycle_t'(PlacementThreshold))
-  `JTG_ASSERT(ScanSlotInStep, u_wheel.scan_slot == run_cycle_q + cycle_t'(ScanLead))
-  `JTG_ASSERT(ScanFlagInStep, u_wheel.scan_q == (live && !cycle_lt(
-              run_cycle_q + cycle_t'(ScanLead), ScanFirstSlot)))
-  `JTG_ASSERT(OrderHorizonsInStep, u_order.horizon_now == run_cycle_q + cycle_t'(ChoiceLead) + cycle_t'(1) &&
-              u_order.horizon_next == run_cycle_q + cycle_t'(ChoiceLead) + cycle_t'(2))
-  `JTG_ASSERT(EnableBaseInStep, u_form.enable_base == run_cycle_q + cycle_t'(PlacementDelay))
-  `JTG_ASSERT(PacedBaseInStep, u_form.u_fields.paced_base == run_cycle_q &&
-              u_form.u_fields.paced_upper_base == run_cycle_q + cycle_t'(64))
+  `JTG_ASSERT(PlaceHorizonInStep, u_form.place_horizon == run_cycle + cycle_t'(PlacementThreshold))
+  `JTG_ASSERT(ScanSlotInStep, u_wheel.scan_slot == run_cycle + cycle_t'(ScanLead))
+  `JTG_ASSERT(ScanFlagInStep, u_wheel.scan_q == (live && !cycle_lt(run_cycle + cycle_t'(ScanLead),
+                                                                   ScanFirstSlot)))
+  `JTG_ASSERT(
+      OrderHorizonsInStep,
+      u_order.horizon_now == run_cycle + cycle_t'(ChoiceLead) + cycle_t'(1) && u_order.horizon_next == run_cycle + cycle_t'(ChoiceLead) + cycle_t'(2))
+  `JTG_ASSERT(EnableBaseInStep, u_form.enable_base == run_cycle + cycle_t'(PlacementDelay))
+  `JTG_ASSERT(
+      PacedBaseInStep,
+      u_form.u_fields.paced_base == run_cycle && u_form.u_fields.paced_upper_base == run_cycle + cycle_t'(64))
 
   // the popped cell is the selected one
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_pop

@@ -8,43 +8,54 @@ module jtg_sched_commit
     parameter int unsigned FLOWS_PER_PORT = 512,
     localparam int unsigned FlowBits = $clog2(FLOWS_PER_PORT)
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           running_i,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         running_i,
     // credit manager
-    input  logic         [NumChannels-1:0] credit_ok_i,
-    input  logic                           quiesce_i,
-    output logic                           consume_valid_o,
-    output channel_t                       consume_channel_o,
+    input  logic         [NumChannels-1:0]               credit_ok_i,
+    input  logic                                         quiesce_i,
+    output logic                                         consume_valid_o,
+    output channel_t                                     consume_channel_o,
     // selection record
-    input  logic                           sel_valid_i,
-    input  channel_t                       sel_channel_i,
-    input  logic         [   FlowBits-1:0] sel_flow_i,
-    input  cycle_t                         sel_due_i,
-    input  logic         [NumChannels-1:0] sel_wheel_i,
-    input  logic         [NumChannels-1:0] sel_late_i,
-    input  logic                           stale_i,
+    input  logic                                         sel_valid_i,
+    input  channel_t                                     sel_channel_i,
+    input  logic         [   FlowBits-1:0]               sel_flow_i,
+    input  cycle_t                                       sel_due_i,
+    input  logic         [NumChannels-1:0]               sel_wheel_i,
+    input  logic         [NumChannels-1:0]               sel_late_i,
+    input  logic                                         stale_i,
     // commit of this cycle, and the queue heads it takes
-    output logic                           commit_o,
-    output logic         [NumChannels-1:0] pop_wheel_o,
-    output logic         [NumChannels-1:0] pop_late_o,
+    output logic                                         commit_o,
+    output logic         [NumChannels-1:0]               pop_wheel_o,
+    output logic         [NumChannels-1:0]               pop_late_o,
     // builder
-    output logic                           desc_valid_o,
-    output desc_commit_t                   desc_o,
-    output desc_store_t                    desc_store_o,
-    input  logic                           desc_ready_i,
-    output tx_event_t                      tx_event_o,
+    output logic                                         desc_valid_o,
+    output desc_commit_t                                 desc_o,
+    output desc_store_t                                  desc_store_o,
+    input  logic                                         desc_ready_i,
+    output tx_event_t                                    tx_event_o,
     // cell store write at the end of F1
-    input  logic                           store_write_i,
-    input  logic         [   FlowBits-1:0] store_flow_i,
-    input  cell_info_t                     store_info_i,
+    input  logic                                         store_write_i,
+    input  logic         [   FlowBits-1:0]               store_flow_i,
+    input  cell_info_t                                   store_info_i,
     // due store, written at placement and read by a queue's refill
-    input  logic                           place_i,
-    input  logic         [   FlowBits-1:0] place_flow_i,
-    input  cycle_t                         place_due_i,
-    input  logic         [NumChannels-1:0] refill_i,
-    input  logic         [   FlowBits-1:0] refill_next_i,
-    output cycle_t                         refill_due_o
+    input  logic                                         place_i,
+    input  logic         [   FlowBits-1:0]               place_flow_i,
+    input  cycle_t                                       place_due_i,
+    input  logic         [NumChannels-1:0]               refill_i,
+    input  logic         [NumChannels-1:0][FlowBits-1:0] refill_flow_i,
+    output logic         [   FlowBits-1:0]               refill_read_flow_o,
+    input  logic         [   FlowBits-1:0]               refill_next_i,
+    output cycle_t                                       refill_due_o,
+    // late-queue links of the moves, by holding item
+    input  logic         [  HoldItems-1:0]               move_item_i,
+    input  logic         [  HoldItems-1:0][FlowBits-1:0] item_flow_i,
+    input  channel_t     [  HoldItems-1:0]               item_channel_i,
+    input  logic         [NumChannels-1:0]               late_link_i,
+    input  logic         [NumChannels-1:0][FlowBits-1:0] late_tail_i,
+    output logic         [  HoldItems-1:0]               move_link_o,
+    output logic         [  HoldItems-1:0][FlowBits-1:0] move_link_flow_o,
+    output logic         [  HoldItems-1:0][FlowBits-1:0] move_link_next_o
 );
 
   // never in the cycle after a commit
@@ -94,10 +105,19 @@ module jtg_sched_commit
 
   assign desc_store_o = '{tag: store_data.tag, length: store_data.length, seq: store_data.seq};
 
-  // due store, one channel refills at a time
+  // due store and the next pointer after the refilled second, one channel refills at a time
   logic refill_any;
 
   assign refill_any = |refill_i;
+
+  always_comb begin
+    refill_read_flow_o = '0;
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      if (refill_i[channel]) begin
+        refill_read_flow_o = refill_flow_i[channel];
+      end
+    end
+  end
 
   jtg_ram_1r1w #(
       .DEPTH(FLOWS_PER_PORT),
@@ -112,6 +132,13 @@ module jtg_sched_commit
       .write_addr_i(place_flow_i),
       .write_data_i(place_due_i)
   );
+
+  // a move appends to its channel's late queue, at most one mover a channel
+  for (genvar index = 0; index < HoldItems; index++) begin : g_move_link
+    assign move_link_o[index]      = move_item_i[index] && late_link_i[item_channel_i[index]];
+    assign move_link_flow_o[index] = late_tail_i[item_channel_i[index]];
+    assign move_link_next_o[index] = item_flow_i[index];
+  end
 
   `JTG_ASSERT(ConsumeWithCredit, consume_valid_o |-> credit_ok_i[consume_channel_o])
   `JTG_ASSERT(NoChoiceWhenQuiesced, quiesce_i |-> !consume_valid_o)

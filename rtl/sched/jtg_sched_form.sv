@@ -47,7 +47,9 @@ module jtg_sched_form
     output cell_info_t                      store_info_o,
     // formed cell, placed in this cycle
     output logic                            place_o,
-    output logic                            place_start_o,
+    output logic                            place_wheel_o,
+    output logic                            place_hold_o,
+    output logic                            place_view_o,
     output logic        [     FlowBits-1:0] place_flow_o,
     output channel_t                        place_channel_o,
     output cycle_t                          place_due_o,
@@ -483,8 +485,26 @@ module jtg_sched_form
     f2_kill_q                           <= table_write_go && table_flow_q == f1_flow_q;
   end
 
-  assign place_o         = f2_valid_q;
-  assign place_start_o   = f2_start_q;
+  // Far cells go to the wheel and near ones to the holding set, a first cell of the run start
+  // always to the wheel. Nothing is placed while the flush runs.
+  cycle_t place_horizon;
+  logic   place_far;
+
+  jtg_run_cycle #(
+      .FLOWS_PER_PORT(FLOWS_PER_PORT),
+      .LEAD          (cycle_t'(PlacementThreshold))
+  ) u_place_horizon (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(start_i),
+      .count_o(place_horizon)
+  );
+
+  assign place_far       = f2_start_q || !cycle_lt(f2_due_q, place_horizon);
+  assign place_o         = f2_valid_q && !flush_i;
+  assign place_wheel_o   = place_o && place_far;
+  assign place_hold_o    = place_o && !place_far;
+  assign place_view_o    = place_o && !f2_start_q;
   assign place_flow_o    = f2_flow_q;
   assign place_channel_o = f2_channel_q;
   assign place_due_o     = f2_due_q;

@@ -192,8 +192,9 @@ module jtg_sched_wheel
       last_write_data_q[range] <= range_write_data[range];
     end
 
-    `JTG_ASSERT(ScanNeverMeetsWrite,
-                !(range_scan_q[range] && range_write[range] && range_write_addr[range] == scan_addr))
+    `JTG_ASSERT(
+        ScanNeverMeetsWrite,
+        !(range_scan_q[range] && range_write[range] && range_write_addr[range] == scan_addr))
   end
 
   // append one flow to a channel list of a slot word read a cycle ago
@@ -507,8 +508,9 @@ module jtg_sched_wheel
   assign migrate_done = migrate_active_q && !migrate_load_q && !walk_valid_q && !migrate_info_q &&
                         !migrate_fine_q && !place_append;
   // the next block migrates once the previous one is done and its range is free
-  assign migrate_next = scan_q && !migrate_active_q && !migrate_pending_q &&
-                        !block_lt(ahead_block, open_block_q);
+  assign migrate_next = scan_q && !migrate_active_q && !migrate_pending_q && !block_lt(
+      ahead_block, open_block_q
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

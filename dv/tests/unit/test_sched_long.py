@@ -39,6 +39,7 @@ SOURCES = [
     "rtl/sched/jtg_sched_gap.sv",
     "rtl/sched/jtg_sched_fields.sv",
     "rtl/sched/jtg_sched_form.sv",
+    "rtl/sched/jtg_sched_run.sv",
     "rtl/sched/jtg_sched_commit.sv",
     "rtl/sched/jtg_sched.sv",
     "dv/tests/unit/jtg_sched_harness.sv",
