@@ -14,4 +14,3 @@ lint_off -rule UNUSEDPARAM -file "*/jtg_*pkg.sv"
 // The same for the synchronized reset, which the blocks take as an
 // asynchronous clear and the assertions read in "disable iff".
 lint_off -rule SYNCASYNCNET -file "*" -match "*u_reset_sync.second_q'"
-lint_off -rule UNUSEDSIGNAL -file "*/jtg_top.sv" -match "*'free_beats'"
