@@ -239,10 +239,14 @@ unit_words_jtg_sched_links = -GFLOWS=$(word 2,$(subst _, ,$(1))) -GWRITES=19 -GR
 unit_gparams = $(filter $(foreach n,$(unit_params_$(1)),-G$(n)=%),$(call gparams,$(2))) \
   $(call unit_words_$(1),$(2))
 # flow settings of a single unit
+# the wheel's register files go onto the track grid and a band on the layer
+# above keeps vias off their pin edges, because the pins sit 24 nm from the
+# macros' own supply straps and a via's pad there breaks the spacing
 unit_flow_jtg_sched_wheel := POST_MACRO_PLACE_TCL=$(ROOT)/syn/macro_tracks.tcl \
   PRE_GLOBAL_ROUTE_TCL=$(ROOT)/syn/macro_keepout.tcl
-# units whose outputs are nearly all register outputs get a second hold
-# repair after the clock tree, with no cap on its buffers
+# the queue and the holding set repair hold again after the clock tree with
+# no cap on the buffers, because nearly every output of theirs comes from a
+# register and needs more buffers at the fast corner than the common cap allows
 unit_flow_jtg_sched_queue := POST_CTS_TCL=$(ROOT)/syn/hold_repair.tcl
 unit_flow_jtg_sched_hold := POST_CTS_TCL=$(ROOT)/syn/hold_repair.tcl
 

@@ -1146,3 +1146,36 @@ and the last step's way through the pipeline.
 ``test_stats`` checks the table read and snapshot bounds with one sub-bank
 saturated (``test_saturated_sub_bank``) and the clear bound with every sub-bank
 saturated (``test_clear_under_load``).
+
+Layout settings
+---------------
+
+Every unit is laid out with the common settings of the layout flow, except
+the four below, which the flow gives settings of their own.
+
+The control unit (over 8,000 pins, the table buses of every unit) and the
+select stage (2,726 pins, every queue head and holding entry) have more ports
+than a die at the common utilization has pin slots. Their dies are sized by
+their pins instead, with a pin on every track and the core filled to a
+quarter.
+
+Each of the wheel's 56 register files (128 by 64) has its 210 signal pins in
+one M4 column on one edge, 24 nm from the macro's own M4 supply straps. An
+M4-M5 via dropped onto a pin needs a pad and a minimum-area patch, which come
+too close to the straps. After macro placement every macro is moved by less
+than a track (``syn/macro_tracks.tcl``), so that its pins lie on M4 tracks
+and half-way between two M5 tracks. Before global routing an M5 routing
+obstruction is placed along each pin edge (``syn/macro_keepout.tcl``), 0.3 um
+outside the macro and 0.1 um over it and clear of the supply stripes, so the
+router leaves every pin on M4 and climbs to M5 beyond the band. The known
+issues give the violations left without these two steps.
+
+The queue and the holding set drive nearly every output straight from a
+register. Against the minimum output delay of the port budget such a path
+needs 130.2 ps at the fast corner, about 30 ps more than the clock tree, the
+register and the output buffer give, so each of these outputs takes several
+hold buffers. The common hold repair stops once its buffers reach a fifth of
+the unit's cells and keeps none at the endpoints that still miss, which leaves
+outputs of these small units without a hold buffer. Both units repair hold
+once more after the clock tree (``syn/hold_repair.tcl``), with the common
+margin and no cap on the buffers.

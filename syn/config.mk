@@ -23,10 +23,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan and placement
 export CORE_UTILIZATION = 40
-# The control unit alone has over 8,000 pins (the table buses of every
-# unit), and the select stage 2,726 (every queue head and holding entry), so
-# their dies are sized by their pins: every track takes a pin and the core is
-# filled to a quarter.
+# the control unit (over 8,000 pins) and the select stage (2,726) have more
+# pins than a die at the common settings has slots, so their dies are sized by
+# their pins, with a pin on every track and the core filled to a quarter
 ifneq ($(filter $(DESIGN_NAME),jtg_control jtg_sched_select),)
 export CORE_UTILIZATION = 25
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
