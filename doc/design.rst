@@ -1151,7 +1151,7 @@ Layout settings
 ---------------
 
 Every unit is laid out with the common settings of the layout flow, except
-the four below, which the flow gives settings of their own.
+the five below, which the flow gives settings of their own.
 
 The control unit (over 8,000 pins, the table buses of every unit) and the
 select stage (2,726 pins, every queue head and holding entry) have more ports

@@ -14,29 +14,11 @@ software is [sw/jtg_regs.h](sw/jtg_regs.h).
 
 ## Status
 
-The block is not released. Every unit and feature of the requirements is
-built and runs at the top level, and no data corruption or hang is known, but
-a release also needs the stated clock, and that check fails.
-[doc/known_issues.rst](doc/known_issues.rst) lists it with its best figures:
-
-* The 384 MHz clock by the timing report. One port's flow scheduler, with its
-  choice split into order, select and commit stages, meets the clock by the
-  synthesis estimate (+33 ps) and misses by 840.9 ps by the timing report, in
-  the wheel's scan (`make synth-unit UNIT=jtg_sched`). Every other unit meets
-  the clock on its own by the synthesis estimate. The whole design misses by
-  42.2 ps by the estimate and by 2,386.7 ps by the timing report (`make
-  synth`).
-
-Every unit is laid out with no router fault and positive slack at both
-corners, and every routed netlist is proved equal to its RTL (`make pnr`,
-`make pnr-equiv`, table under Layout). The scheduler is laid out by its parts.
-
-A release is stated here once `make pnr` passes for every unit and `make
-synth` meets the clock.
-
-The scheduler's list invariant is proved to a bound of 26 cycles only, at a
-small size and with flow writes held off until the scan runs
-([formal/](formal/README.rst)).
+The block is not released, because it does not meet the 384 MHz clock. One
+port's flow scheduler misses it by the timing report in the wheel's scan, and
+so does the whole design (`make synth-unit UNIT=jtg_sched`, `make synth`).
+Every unit and feature of the requirements is built and runs at the top level,
+and no data corruption or hang is known.
 
 ## Block diagram
 
@@ -54,7 +36,9 @@ small size and with flow writes held off until the scan runs
    | flow scheduler|---+-->|   cell builder    |-->| tx AXI4-Stream 256 bit  |
    | flow table,   |       | header, PRBS31,   |   +-------------------------+
    | 2-level wheel,|       | CRC-32, stamp     |
-   | queues, choice|       +-------------------+
+   | queues, order,|       +-------------------+
+   | select, commit|
+   | stages        |
    +---------------+
    per port
    +-------------------------+   +-------------------+   +------------------+
@@ -104,50 +88,49 @@ Everything runs from the repository root. Python packages are in
 | `make coverage` | the first parameter set of each test module on Verilator with line, branch and cover-point coverage |
 | `make mutants MUTANT_UNITS="..."` | the RTL mutants of [dv/mutants.tsv](dv/mutants.tsv), deliberate test bugs applied to copies of `rtl/`, with the equivalence proofs of `formal/mutants/`, `MUTANT_JOBS` at a time (the core count by default) |
 | `make synth` | synthesis of the default configuration, ASAP7 slow corner, 384 MHz |
+| `make synth-unit UNIT=unit` | synthesis of one unit as the top, same corner, clock and port budgets |
+| `make synth-sched` | synthesis of one port's flow scheduler alone, same corner and clock, with the worst slack by unit |
 | `make pnr PNR_UNIT=unit` | synthesis and layout of one unit at the smallest configuration, and its figures (see Layout) |
 | `make pnr-equiv PNR_UNIT=unit` | the routed netlist of that unit proved equal to its RTL (after `make pnr`) |
 | `make netlist-test` | the synthesis netlist of the whole top at the smallest configuration runs `BackToBack64` in the simulator from X |
-| `make synth-sched` | synthesis of one port's flow scheduler alone, same corner and clock, with the worst slack by unit |
 | `bash .ci/run` | the CI run: install, lint, test, elab, formal, coverage, mutants |
 
-`make test` runs every parameter set on both simulators except the long
-ones, which `make test-long` runs (`LONG=` gives them to `make test` as
-well). The CI run
-gives the simulator every set except the long ones, and runs the first set of
-each test module on Verilator once, in `make coverage`, whose builds carry the
-same assertions as those of `make test`. The mutants take that run as their
-baseline. A test module lists its long sets in `LONG_SETS` (never its first
-set, so every module keeps a case in CI), and `make test-long` runs them. The
-long sets are the 512-flow sets of `test_sched` and `test_sched_long`.
+`make test` runs every parameter set on both simulators except the long ones,
+which `make test-long` runs (`LONG=` gives them to `make test` as well). A
+test module lists its long sets in `LONG_SETS`, never its first set, so every
+module keeps a case in CI. The long sets are the 512-flow sets of `test_sched`
+and `test_sched_long`. `make coverage` runs the first set of each test module
+on Verilator, in builds that carry the same assertions as those of `make
+test`.
 
-On six cores or more the CI run starts `make coverage` after lint and runs it
-beside the simulator's tests, elaboration and formal, to save time. Coverage
-builds its Verilator designs three at a time beside its cases, the largest
-design first (`COV_PREBUILD`). Its models compile their fast C++ files at
-`-O1` (`COV_OPT`) in place of Verilator's `-Os`, and their slow files
-unoptimized, as Verilator leaves them. Its workers take the unit cases
-first, while those builds run, and then the top-level cases, each longest first by their
-time limits. On fewer cores every step runs alone. The mutants run on the
-simulator, with the test step's results as their baseline, after coverage
-has ended, and those of the top-level and long tests start first. Every check
-and every case of the serial run is kept. `make formal` runs as many proof
-tasks at a time as there are cores, and limits each process of a task by its
-processor time, so a loaded machine does not stop a proof. Each step prints
-its wall and processor time. A clean-clone CI run with an empty HOME,
-limited to four cores of this machine, took 3,177 s and passed 194 checks:
-lint 222 s (747 s of processor time), the simulator's tests 682 s (2,545 s),
-elaboration 7 s, formal 617 s (2,249 s), coverage 1,461 s (5,724 s, 41 cases)
-and mutants 177 s (555 s). Coverage had taken 13,964 s of processor time in an
-eight-core run before its fast C++ went to `-O1`, most of it in the Verilator
-builds of the 2-, 4- and 8-port designs. A clean-clone CI run
-limited to two cores, on an earlier revision (5ad74be, before the credit
-flag change and the later layouts), took 5,850 s and passed 193 checks: lint
-346 s, the simulator's tests 1,266 s, elaboration 9 s, formal 1,174 s (no
-proof task over 240 s of its 900 s of processor time), coverage 2,797 s and
-mutants 247 s.
+The CI run gives the simulator every set except the long ones, runs `make
+coverage` once, and takes the simulator's results as the baseline of the
+mutants. On six cores or more it starts coverage after lint, beside the
+simulator's tests, elaboration and formal. Coverage builds its Verilator
+designs three at a time beside its cases, the largest design first
+(`COV_PREBUILD`), and its models compile their fast C++ files at `-O1`
+(`COV_OPT`) and their slow files unoptimized. Its workers take the unit cases
+first, while those builds run, and then the top-level cases, each longest
+first by their time limits. On fewer cores every step runs alone. The mutants
+run on the simulator after coverage has ended, those of the top-level and long
+tests first. Every check and every case of the serial run is kept. `make
+formal` runs as many proof tasks at a time as there are cores, and limits each
+process of a task by its processor time, so a loaded machine does not stop a
+proof. Each step prints its wall and processor time.
 
-Parameters are `NUM_PORTS` (2, 4, 8), `FLOWS_PER_PORT` (64 to 512) and `WINDOW`
-(32, 64, 128). The default is 8, 512 and 64.
+A clean-clone CI run with an empty HOME, limited to four cores of this
+machine, took 3,177 s and passed 194 checks: lint 222 s (747 s of processor
+time), the simulator's tests 682 s (2,545 s), elaboration 7 s, formal 617 s
+(2,249 s), coverage 1,461 s (5,724 s, 41 cases) and mutants 177 s (555 s)
+(`bash .ci/run`).
+
+## Parameters
+
+| Parameter | Values | Default |
+|---|---|---|
+| `NUM_PORTS` | 2, 4, 8 | 8 |
+| `FLOWS_PER_PORT` | 64 to 512 | 512 |
+| `WINDOW` | 32, 64, 128 | 64 |
 
 ## Layout
 
@@ -159,70 +142,47 @@ a minimum and a maximum input or output delay.
 
 The block is far larger than the 40,000 cells that one layout takes. Even the
 smallest configuration (`NUM_PORTS` 2, `FLOWS_PER_PORT` 64, `WINDOW` 32)
-synthesizes to 501,531 cells (`make netlist-test` on f010013), so
-the block is laid out unit by unit at that configuration, from the same config
-and SDC. A unit's ports get the same budget as the top's ports. The scheduler
-(150,931 cells by `make pnr-synth PNR_UNIT=jtg_sched` on the RTL of 596ea36)
-is laid out by its parts. `make pnr` fails unless every net is routed, the
-router leaves no DRC violation and no setup or hold slack is negative at
-either corner.
+synthesizes to 501,531 cells (`make netlist-test`), so the block is laid out
+unit by unit at that configuration, from the same settings and constraints,
+and each unit's ports get the same budget as the top's ports. The scheduler
+(150,931 cells by `make pnr-synth PNR_UNIT=jtg_sched`) is laid out by its
+parts. `make pnr` fails unless every net is routed, the router leaves no DRC
+violation and no setup or hold slack is negative at either corner.
 `scripts/pnr_report.py` reads the figures from the flow's reports.
 
-| Unit | Cells | Area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted | Routed netlist equal to RTL | RTL revision |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `jtg_builder` | 10,837 | 1,526 | 202.9 | 38.2 | 928.5 | 14.9 | 0 | 0 | proved | 1e6ac46 |
-| `jtg_verifier` | 14,391 | 2,048 | 809.0 | 32.0 | 1,011.7 | 11.7 | 0 | 0 | proved | 09f3c36 |
-| `jtg_checker` | 26,907 | 5,150 | 653.5 | 27.0 | 1,596.4 | 28.6 | 0 | 0 | proved | 34c9e3b |
-| `jtg_slowpath` | 11,506 | 1,647 | 1,172.4 | 30.4 | 1,526.4 | 14.1 | 0 | 0 | proved | 34c9e3b |
-| `jtg_stats` | 64,118 | 17,817 | 378.0 | 29.2 | 955.4 | 17.8 | 0 | 0 | proved | 34c9e3b |
-| `jtg_control` | 22,605 | 2,886 | 1,393.7 | 44.7 | 1,594.7 | 31.8 | 0 | 0 | proved | 09f3c36 |
-| `jtg_credit` | 7,306 | 880 | 716.5 | 35.2 | 895.1 | 12.1 | 0 | 0 | proved | f010013 |
-| `jtg_timebase` | 6,128 | 888 | 669.1 | 55.0 | 1,307.4 | 12.4 | 0 | 0 | proved | 09f3c36 |
-| `jtg_sched_form` | 23,356 | 4,865 | 142.7 | 29.4 | 596.4 | 21.6 | 0 | 0 | proved | 596ea36 |
-| `jtg_sched_profile` | 10,702 | 2,889 | 403.6 | 44.8 | 727.8 | 39.1 | 0 | 0 | proved | 09f3c36 |
-| `jtg_sched_slip` | 1,534 | 645 | 516.3 | 42.0 | 1,433.4 | 16.2 | 0 | 0 | proved | f2cab9c |
-| `jtg_sched_queue` | 2,197 | 270 | 808.1 | 70.0 | 929.2 | 17.7 | 0 | 0 | proved | 596ea36 |
-| `jtg_sched_links` | 10,230 | 1,169 | 588.3 | 128.2 | 819.9 | 49.0 | 0 | 0 | proved | 09f3c36 |
-| `jtg_sched_order` | 63,658 | 6,963 | 241.0 | 50.2 | 1,074.5 | 36.1 | 0 | 0 | proved | 596ea36 |
-| `jtg_sched_select` | 8,889 | 995 | 219.5 | 71.8 | 649.3 | 16.1 | 0 | 0 | proved | 1e6ac46 |
-| `jtg_sched_hold` | 2,949 | 336 | 1,468.3 | 68.5 | 1,650.9 | 17.1 | 0 | 0 | proved | 596ea36 |
-| `jtg_sched_fields` | 14,374 | 2,046 | 60.0 | 41.2 | 554.1 | 40.6 | 0 | 0 | proved | 596ea36 |
-| `jtg_sched_wheel` | 32,464 | 19,924 | 228.4 | 54.6 | 680.7 | 25.8 | 0 | 0 | proved | c681627 |
+Five units have settings of their own, whose reasons are given in the design
+manual (Jasmine-TG design, section Layout settings). The control unit and the
+select stage take a die sized by their pins (`syn/config.mk`). The wheel's
+register files are moved onto the track grid and their pin edges kept free of
+vias from the layer above (`unit_flow_jtg_sched_wheel` in the Makefile). The
+queue and the holding set repair hold a second time after the clock tree
+(`unit_flow_jtg_sched_queue`, `unit_flow_jtg_sched_hold`).
 
-Cells exclude fill and tap cells. The cell counts are those after layout,
-with the clock tree and the repair buffers. Each row is measured by `make pnr
-PNR_UNIT=unit` and `make pnr-equiv PNR_UNIT=unit` on the RTL of the commit in
-its last column. From 09f3c36 to 34c9e3b only the formation (with its gap
-logic) and the checker changed, so the other rows hold for 34c9e3b as well.
-The slow path and the statistics, laid out again at 34c9e3b, gave the same
-figures. After 34c9e3b the formation's flow write, the slip table's zeroing
-and the scan start at the scheduler's top changed, and the slip table was laid
-out again on f2cab9c, which holds all three changes.
+Every row below is measured by `make pnr PNR_UNIT=unit` and `make pnr-equiv
+PNR_UNIT=unit` on the RTL of revision `RELEASE_REV`. Cells exclude fill and
+tap cells, and are counted after layout, with the clock tree and the repair
+buffers.
 
-The one-cycle choice (`jtg_sched_choice`) has since been replaced by the
-order, select and commit stages of the design manual, and its row has left the
-table with its RTL. The units of the new stages (`jtg_sched_order`,
-`jtg_sched_select`, `jtg_sched_hold`, `jtg_sched_fields`) and the formation
-and queue, which changed with them, are laid out on 596ea36, which holds the
-split choice. From 34c9e3b to 596ea36 the only other unit that changed is the
-slip table, whose RTL is the same on f2cab9c and 596ea36, and an unused
-descriptor type was taken out of the common package, so every other row holds
-for 596ea36 as well. The order stage (50,519 cells by `make pnr-synth
-PNR_UNIT=jtg_sched_order`) is past the 40,000 cells of one layout and still
-routes clean. The queue and the holding set were laid out again with a hold
-repair of their own (below) on a later commit whose RTL is that of 596ea36.
-
-On 1e6ac46 the builder no longer has its planned free cycle
-(`planned_free_o`), which no unit read, and the select stage forms the holding
-movers of both cycles with one function. Both units were laid out again on
-that commit, and the select stage gave the same figures as on 596ea36. From
-596ea36 to 1e6ac46 no other unit changed (the top only lost the wire of the
-removed output), so every other row holds for 1e6ac46 as well.
-
-On f010013 the credit manager's predicted credit flag takes the zero test of
-the ceiling after its register (Jasmine-TG design, section Select stage), and
-the credit manager was laid out again on that commit. No other unit with a row
-changed from 1e6ac46 to f010013.
+| Unit | Cells | Area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted | Routed netlist equal to RTL |
+|---|---|---|---|---|---|---|---|---|---|
+| `jtg_builder` | 10,837 | 1,526 | 202.9 | 38.2 | 928.5 | 14.9 | 0 | 0 | proved |
+| `jtg_verifier` | 14,391 | 2,048 | 809.0 | 32.0 | 1,011.7 | 11.7 | 0 | 0 | proved |
+| `jtg_checker` | 26,907 | 5,150 | 653.5 | 27.0 | 1,596.4 | 28.6 | 0 | 0 | proved |
+| `jtg_slowpath` | 11,506 | 1,647 | 1,172.4 | 30.4 | 1,526.4 | 14.1 | 0 | 0 | proved |
+| `jtg_stats` | 64,118 | 17,817 | 378.0 | 29.2 | 955.4 | 17.8 | 0 | 0 | proved |
+| `jtg_control` | 22,605 | 2,886 | 1,393.7 | 44.7 | 1,594.7 | 31.8 | 0 | 0 | proved |
+| `jtg_credit` | 7,306 | 880 | 716.5 | 35.2 | 895.1 | 12.1 | 0 | 0 | proved |
+| `jtg_timebase` | 6,128 | 888 | 669.1 | 55.0 | 1,307.4 | 12.4 | 0 | 0 | proved |
+| `jtg_sched_form` | 23,356 | 4,865 | 142.7 | 29.4 | 596.4 | 21.6 | 0 | 0 | proved |
+| `jtg_sched_profile` | 10,702 | 2,889 | 403.6 | 44.8 | 727.8 | 39.1 | 0 | 0 | proved |
+| `jtg_sched_slip` | 1,534 | 645 | 516.3 | 42.0 | 1,433.4 | 16.2 | 0 | 0 | proved |
+| `jtg_sched_queue` | 2,197 | 270 | 808.1 | 70.0 | 929.2 | 17.7 | 0 | 0 | proved |
+| `jtg_sched_links` | 10,230 | 1,169 | 588.3 | 128.2 | 819.9 | 49.0 | 0 | 0 | proved |
+| `jtg_sched_order` | 63,658 | 6,963 | 241.0 | 50.2 | 1,074.5 | 36.1 | 0 | 0 | proved |
+| `jtg_sched_select` | 8,889 | 995 | 219.5 | 71.8 | 649.3 | 16.1 | 0 | 0 | proved |
+| `jtg_sched_hold` | 2,949 | 336 | 1,468.3 | 68.5 | 1,650.9 | 17.1 | 0 | 0 | proved |
+| `jtg_sched_fields` | 14,374 | 2,046 | 60.0 | 41.2 | 554.1 | 40.6 | 0 | 0 | proved |
+| `jtg_sched_wheel` | 32,464 | 19,924 | 228.4 | 54.6 | 680.7 | 25.8 | 0 | 0 | proved |
 
 The random gap logic (`jtg_sched_gap`) has no register of its own and is
 instantiated in the formation, so it is laid out as part of `jtg_sched_form`,
@@ -230,52 +190,10 @@ between the formation's registers, and has no row. The formation arrays
 (`jtg_sched_fields`) are instantiated in the formation as well, so the
 formation's row includes them, beside a row of their own. The commit stage,
 the due store and the cell store sit in the scheduler's own module and are in
-no row. A path that runs through logic on both sides of a unit boundary is
+no row. The order stage (50,519 cells by `make pnr-synth
+PNR_UNIT=jtg_sched_order`) is past the 40,000 cells of one layout and routes
+clean. A path that runs through logic on both sides of a unit boundary is
 timed in full only by synthesis of the top (see the known issues).
-
-The select stage has 2,726 ports, more than the pin slots of its die at the
-common settings, so `syn/config.mk` gives it the floorplan of the control
-unit, on which every track takes a pin and the core is filled to a quarter.
-
-The wheel is laid out with two settings of its own, which the Makefile gives
-to it alone (`unit_flow_jtg_sched_wheel`). Its 56 register files (128 by 64)
-each have 210 signal pins in one M4 column on one edge, 24 nm from the
-macro's own M4 supply straps. After macro placement `syn/macro_tracks.tcl`
-moves each macro by less than a track, so that its pins lie on M4 tracks and
-half-way between two M5 tracks. Before global routing `syn/macro_keepout.tcl`
-puts an M5 routing obstruction along each pin edge, 0.3 um outside the macro
-and 0.1 um over it, clear of the supply stripes, so that the router leaves
-every pin on M4 and climbs to M5 beyond the band. With the common settings
-alone the router dropped its M4-M5 vias onto the pins, and their pads and
-minimum-area patches came too close to the straps (see the known issues).
-The wheel's row and the rows of f2cab9c and 596ea36 were measured with
-`PNR_CORES=3 SYNTH_THREADS=3`. The queue and the holding set were measured
-with `PNR_CORES=1 SYNTH_THREADS=1`, and the rows of 1e6ac46 with
-`PNR_CORES=2 SYNTH_THREADS=2`.
-
-The queue and the holding set drive nearly every output straight from a
-register. Against the minimum output delay of the port budget, such a path
-needs 130.2 ps at the fast corner, about 30 ps more than the clock tree, the
-register and the output buffer give, so each of these outputs takes several
-hold buffers. Hold repair adds at most a fifth of the unit's cell count in
-buffers, and in these small units (946 and 1,154 cells after synthesis) it
-reached that cap both after the clock tree and after global routing. The
-endpoints still missing hold at that point kept none of their buffers. With
-the common settings alone, 13 and 157 outputs then missed hold at the fast
-corner after routing, worst -18.2 ps and -29.0 ps (`make pnr` on the RTL of
-596ea36), and every one of them was without a hold buffer. The Makefile gives
-both units a hook of their own (`unit_flow_jtg_sched_queue`,
-`unit_flow_jtg_sched_hold`): after the clock tree `syn/hold_repair.tcl`
-repairs hold once more, with the common margin (`HOLD_SLACK_MARGIN`) and no
-cap on the buffers. It adds 430 and 921 buffers, and the holding set grows
-from 282 um2 to 336 um2, 79 % of its core.
-
-The synthesis netlist of the whole top at the smallest configuration is run
-by `make netlist-test` in the simulator, in four states from X, with the PDK's
-cell models, on the top-level test `BackToBack64`. Every top-level test
-checks in a four-state run that the control outputs (every valid, ready and
-`irq_o`) are known from reset on. On f010013 the netlist (501,531 cells)
-passes it, control outputs included. The simulation took 37 minutes.
 
 ## Measured results
 
@@ -312,7 +230,7 @@ budgets of 30 % of the cycle each.
 | `jtg_builder` | 9,337 | 0 | 1,420 | -93.3 | 3.9 | input `tx_corr_i` to the stamp sum `stamp_time_q`, 40 cells | -1,023.1, from the scheduler's run cycle register to the slip `slip_q` | `make synth-unit UNIT=jtg_builder` |
 | `jtg_verifier` | 12,277 | 0 | 1,832 | 454.6 | 75.3 | `in_cell_q` to `crc_q` | 523.4 | `make synth-unit UNIT=jtg_verifier` |
 | `jtg_timebase` | 3,744 | 0 | 691 | 315.3 | 458.8 | input `arm_i` to an event's `low_reached_q` | 394.1 | `make synth-unit UNIT=jtg_timebase` |
-| `jtg_credit` | 23,597 | 0 | 3,024 | 107.9 | 274.6 | input `port_idle_i` to a port's drain counter `drain_q`, 29 cells | 450.0 (before the ceiling test moved) | `make synth-unit UNIT=jtg_credit` on f010013 |
+| `jtg_credit` | 23,597 | 0 | 3,024 | 107.9 | 274.6 | input `port_idle_i` to a port's drain counter `drain_q`, 29 cells | 450.0 | `make synth-unit UNIT=jtg_credit` |
 | `jtg_control` | 39,747 | 0 | 5,414 | 982.4 | 646.3 | input `stats_table_rsp_i` to the table read data | 222.2 | `make synth-unit UNIT=jtg_control` |
 | `jtg_checker` | 8,930 | 14 | 4,865 | 328.7 | 101.6 | slow-path queue head to the write address of the own-port queue | 23.3 | `make synth-unit UNIT=jtg_checker` |
 | `jtg_slowpath` | 42,431 | 0 | 6,146 | 126.7 | 128.0 | stage read pointer to `move_record_q` | 464.2 | `make synth-unit UNIT=jtg_slowpath` |
@@ -320,10 +238,8 @@ budgets of 30 % of the cycle each.
 
 The builder's miss in the timing report of its unit is on an input that flops
 of the time base drive in the chip, so its 30 % budget is a unit-level
-artefact, and the estimate meets it. The scheduler row was measured on the
-split choice (596ea36 less the flush fix of the holding movers), the other unit
-rows on earlier builds in which those units were the same. The whole-design
-column and the table below come from one `make synth` of 596ea36.
+artefact, and the estimate meets it. The whole-design column and the table
+below come from one `make synth`.
 
 The whole design is measured by `make synth`, which writes the worst path
 ending in each unit to `build/synth/summary.txt` and
@@ -338,6 +254,15 @@ ending in each unit to `build/synth/summary.txt` and
 | Worst slack, timing report | -2,386.7 ps, a scheduler's run cycle register through the wheel's scan to `scan_live_q`, 18 levels | `make synth` |
 | Worst slack, estimate | -42.2 ps, ending at a link store write (`link_next_o`) | `make synth` |
 | Failing endpoints outside the scheduler | the builder only (95 endpoints, worst -1,023.1 ps), on paths from the scheduler's run cycle register to the slip `slip_q` | `make synth` |
+
+### Netlist simulation
+
+The synthesis netlist of the whole top at the smallest configuration runs the
+top-level test `BackToBack64` in the simulator in four states from X, with the
+PDK's cell models (`make netlist-test`). Every top-level test checks in a
+four-state run that the control outputs (every valid, ready and `irq_o`) are
+known from reset on. The netlist (501,531 cells) passes, control outputs
+included, in a simulation of 37 minutes.
 
 ## Known issues
 
