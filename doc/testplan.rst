@@ -613,6 +613,18 @@ Corner cases
        ceilings to and from 0 beside returns and choices and compares
        ``credit_next_ok_o`` with the model's counter of the next cycle in every
        cycle without a choice.
+   * - A ceiling lowered below one channel's counter in the cycle in which a
+       return overflows another channel of the port
+     - ``OverflowMeetsLowering`` of ``test_top_credits`` lowers the ceiling of
+       port 0 channel 2 from 100 to 50 while a return of 3 overflows channel 5,
+       which holds its ceiling of 10. The write lands in each cycle from two
+       before to two after that overflow. The port's ``CREDIT_OVERFLOW``
+       counter must grow by one when both fall in one cycle and by two
+       otherwise, as in the model. ``ERR``, ``IRQ_STATUS``, ``irq_o`` with the
+       bit masked in and both counters are read before and after each trial
+       and must equal the model, and ``ERR`` is cleared between trials. The
+       model's own ``test_ceiling_lowered_as_another_channel_overflows`` checks
+       the landings one cycle before, in and after the overflow.
    * - A due and the run cycle on both sides of 2^47 and 2^48
      - ``test_due_across_2_47`` and ``test_due_across_2_48`` of
        ``test_builder_verifier`` start the run cycle 90 cycles before each

@@ -291,6 +291,24 @@ def test_ceiling_write_clamps_the_next_counter():
         assert [cycle - n0 for cycle in emitter.credit_overflow[0]] == overflows
 
 
+
+@pytest.mark.parametrize("offset, overflows", [(-1, [20, 21]), (0, [21]), (1, [21, 22])])
+def test_ceiling_lowered_as_another_channel_overflows(offset, overflows):
+    n0 = 32
+    emitter = make_emitter(credit=100)
+    emitter.credit_init[0][5] = 10
+    emitter.schedule_start(0)
+    # a return of 3 in cycle 20 overflows channel 5 in cycle 21
+    emitter.add_return(n0 + 20, 0, 5, 3)
+    emitter.schedule_credit_init(n0 + 21 + offset, 0, 2, 50)
+    emitter.run_until(n0 + 40)
+    clamps = sorted((cycle - n0, channel) for cycle, channel in emitter.credit_clamps[0])
+    assert clamps == sorted([(21 + offset, 2), (21, 5)])
+    assert [cycle - n0 for cycle in emitter.credit_overflow[0]] == overflows
+    assert emitter.credits_at(n0 + 23, 0)[2] == 50
+    assert emitter.credits_at(n0 + 23, 0)[5] == 10
+    assert emitter.credits_at(n0 + 21 + offset, 0)[2] == 100
+
 def test_on_off_profile():
     emitter = make_emitter()
     set_profile(emitter, 0, Profile(kind=KIND_ON_OFF, length=64, a=cycles(2), b=cycles(10), burst=3))

@@ -277,6 +277,7 @@ class Emitter:
         self.port_tx_cells = [[] for _ in range(num_ports)]
         self.tx_dropped = [[] for _ in range(num_ports)]
         self.credit_overflow = [[] for _ in range(num_ports)]
+        self.credit_clamps = [[] for _ in range(num_ports)]
         self.credit_history = [dict() for _ in range(num_ports)]
         self.starved_errors = []
         self.resync_log = []
@@ -570,6 +571,7 @@ class Emitter:
                 ceiling = self.credit_init[port_index][channel]
                 if value > ceiling:
                     value = ceiling
+                    self.credit_clamps[port_index].append((cycle, channel))
                     # the port counts one overflow a cycle, whatever its channels
                     if cycle not in self.credit_overflow[port_index][-1:]:
                         self.credit_overflow[port_index].append(cycle)

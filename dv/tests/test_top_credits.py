@@ -4,6 +4,7 @@ from dv.env.jtg_env import JtgTest
 from dv.model import fabric as fab
 from dv.model.emission import FlowConfig, Profile, cycles
 from dv.model.fabric import FabricSettings
+from dv.model.receive import CREDIT_OVERFLOW
 
 PARAMETER_SETS = [dict(NUM_PORTS=2, FLOWS_PER_PORT=256, WINDOW=64)]
 TIMEOUT_S = 600
@@ -85,13 +86,13 @@ class CreditsWithheldAndReturned(JtgTest):
                                "the credit test raised no starvation or no overflow in the model")
 
 
-@pyuvm.test()
-class CeilingWrites(JtgTest):
-    """CREDIT_INIT written to 0 across a port's choices, from 0 beside a return, and below the counter."""
+class AimedCeilings(JtgTest):
+    """CREDIT_INIT writes aimed at a cycle."""
 
-    CYCLE_LIMIT = 9_000
-    SWEEPS = 12
-    TRIALS = range(-2, 3)
+    async def measure_write_lag(self):
+        """The lag from the issue of a write to its BVALID, taken from a write to an idle channel."""
+        issued = self.cycle
+        self.write_lag = await self.write_credit_init(1, 7, 0) - issued
 
     async def aimed_write(self, port, channel, value, landing):
         """A CREDIT_INIT write issued so that its BVALID falls in cycle landing, if the lag holds."""
@@ -102,6 +103,15 @@ class CeilingWrites(JtgTest):
         while not self.bench.credit.idle():
             await self.bench.wait_cycles(4)
         await self.bench.wait_cycles(quiet)
+
+
+@pyuvm.test()
+class CeilingWrites(AimedCeilings):
+    """CREDIT_INIT written to 0 across a port's choices, from 0 beside a return, and below the counter."""
+
+    CYCLE_LIMIT = 9_000
+    SWEEPS = 12
+    TRIALS = range(-2, 3)
 
     async def scenario(self):
         await self.wait_init()
@@ -120,9 +130,7 @@ class CeilingWrites(JtgTest):
         n0 = await self.start_run()
         self.counts = []
 
-        # the lag from the issue of a write to its BVALID, taken from a write to an idle channel
-        issued = self.cycle
-        self.write_lag = await self.write_credit_init(1, 7, 0) - issued
+        await self.measure_write_lag()
 
         # writes of 0 swept over the choices of channel 0, whose phase each restart sets anew
         zero_writes = []
@@ -194,3 +202,127 @@ class CeilingWrites(JtgTest):
             count = model.credits_at(landing, 0)[0]
             board.expect(count > ceiling and landing in model.credit_overflow[0],
                          f"the ceiling of {ceiling} in cycle {landing} met a counter of {count}")
+
+
+@pyuvm.test()
+class OverflowMeetsLowering(AimedCeilings):
+    """A ceiling lowered below one channel's counter around the cycle in which a return overflows another
+    channel of the port."""
+
+    CYCLE_LIMIT = 12_000
+    TRIALS = range(-2, 3)
+    PORT = 0
+    LOWERED = 2
+    FULL = 5
+
+    async def outcome(self):
+        """ERR, irq_o, IRQ_STATUS, the port's overflow counter and both counters, each with its read cycle."""
+        regs = self.regs
+        port = self.PORT
+        found = {"at": self.cycle}
+        found["err"], found["err_at"] = await regs.read_timed("ERR")
+        found["irq"] = found["err_at"] in self.bench.irq_trace
+        found["irq_status"] = await regs.read("IRQ_STATUS")
+        words = await regs.table_read("PORT_LIVE", 16 * port + CREDIT_OVERFLOW, 2)
+        found["overflows"] = words[0] | (words[1] << 32)
+        for channel in (self.LOWERED, self.FULL):
+            value, accepted = await regs.read_timed("CREDIT_COUNT", port=port, channel=channel)
+            found[channel] = (value & 0xFFF, accepted)
+        found["end"] = self.cycle
+        return found
+
+    async def scenario(self):
+        await self.wait_init()
+        bench = self.bench
+        credit = bench.credit
+        port, lowered, full = self.PORT, self.LOWERED, self.FULL
+        await self.set_credit(port, lowered, 100)
+        await self.set_credit(port, full, 10)
+        await self.regs.write("ERR_MASK", self.err_bit("CREDIT_OVERFLOW"))
+        n0 = await self.start_run()
+        await bench.wait_cycle(n0)
+        await self.measure_write_lag()
+
+        # each trial starts with ERR cleared, the lowered channel at 100 and the full one at its ceiling of 10
+        self.reads = []
+        trials = []
+        cleared = 0
+        for offset in self.TRIALS:
+            self.reads.append((cleared, await self.outcome()))
+            planned = self.cycle + 20
+            credit.add(planned, port, full, 3)
+            landing = await self.aimed_write(port, lowered, 50, planned + 1 + offset)
+            trials.append((planned, landing))
+            await self.sideband_idle(quiet=200)
+            self.reads.append((cleared, await self.outcome()))
+
+            # ceiling raised and counter refilled to it, which is no overflow
+            await self.write_credit_init(port, lowered, 100)
+            credit.add(self.cycle + 4, port, lowered, 50)
+            await self.sideband_idle()
+            cleared = await self.regs.write("ERR", self.err_bit("CREDIT_OVERFLOW"))
+            self.scoreboard.expect(not await self.irq_after(cleared), f"irq_o high after ERR was cleared in {cleared}")
+        self.reads.append((cleared, await self.outcome()))
+
+        await self.drain(stop_at=self.cycle + 40)
+        self.replay()
+        self.check_transmit()
+        await self.check_credit_counts(exact=True)
+        await self.check_ports()
+        self.check_reads()
+        self.check_reach(trials)
+
+    def check_reads(self):
+        """Every outcome read during the run against the model."""
+        model = self.model
+        board = self.scoreboard
+        port = self.PORT
+        overflow_bit = self.err_bit("CREDIT_OVERFLOW")
+        overflows = model.credit_overflow[port]
+        for cleared, found in self.reads:
+            at = found["at"]
+            board.expect(not [cycle for cycle in overflows if at - 150 <= cycle <= found["end"]],
+                         f"model overflow during the reads from cycle {at}, so they prove nothing")
+            want = sum(1 for cycle in overflows if cycle < at)
+            board.expect(found["overflows"] == want,
+                         f"CREDIT_OVERFLOW of port {port} {found['overflows']} in cycle {at}, model {want}")
+            raised = any(cleared <= cycle < at for cycle in overflows)
+            want_err = overflow_bit if raised else 0
+            board.expect(found["err"] == want_err, f"ERR {found['err']:#x} in cycle {at}, model {want_err:#x}")
+            board.expect(found["irq_status"] == want_err,
+                         f"IRQ_STATUS {found['irq_status']:#x} in cycle {at}, model {want_err:#x}")
+            board.expect(found["irq"] == raised, f"irq_o {int(found['irq'])} in cycle {found['err_at']}, ERR"
+                                                 f" {want_err:#x} masked in")
+            for channel in (self.LOWERED, self.FULL):
+                value, accepted = found[channel]
+                around = {model.credits_at(cycle, port)[channel] for cycle in range(accepted - 2, accepted + 3)}
+                board.expect(around == {value}, f"CREDIT_COUNT {port}.{channel} {value} read in cycle {accepted},"
+                                                f" model {sorted(around)}")
+
+    def check_reach(self, trials):
+        """The model shows both channels clamped in one cycle, counted once, and the neighbouring landings."""
+        model = self.model
+        board = self.scoreboard
+        port = self.PORT
+        transfers = [cycle for cycle, where, channel, count in self.bench.credit.transfers
+                     if (where, channel, count) == (port, self.FULL, 3)]
+        clamps = model.credit_clamps[port]
+        distances = []
+        for planned, landing in trials:
+            transfer = min((cycle for cycle in transfers if cycle >= planned), default=None)
+            board.expect(transfer == planned, f"return planned for cycle {planned} transferred in {transfer}")
+            if transfer is None:
+                continue
+            overflow = transfer + 1
+            distance = landing - overflow
+            distances.append(distance)
+            board.expect((overflow, self.FULL) in clamps and (landing, self.LOWERED) in clamps,
+                         f"model clamps of channels {self.FULL} in {overflow} and {self.LOWERED} in {landing}:"
+                         f" {[clamp for clamp in clamps if abs(clamp[0] - overflow) <= 3]}")
+            counted = [cycle for cycle in model.credit_overflow[port] if abs(cycle - overflow) <= 3]
+            want = [overflow] if distance == 0 else sorted({overflow, landing})
+            board.expect(counted == want, f"model overflows {counted} around cycle {overflow}, expected {want}")
+        board.notes.append(f"lowering landed at {distances} from the overflow of the return, port counter read"
+                           f" {[found['overflows'] for _, found in self.reads]}")
+        board.expect({-1, 0, 1} <= set(distances),
+                     f"lowering landed at {distances} from the overflow of the return, not at -1, 0 and 1")
