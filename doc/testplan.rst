@@ -194,8 +194,8 @@ parameter range below names the other sets. ``test_top_rx_classes`` sends
      - ``test_misdelivered_counts_at_arrival_and_bank``
      - ``test_top_classes``, ``test_top_rx_misdelivery``
    * - Latency with corrections and epoch correction, stale cells, histograms
-     - ``test_latency_epoch_correction``, ``test_stale_epoch_and_clamp``,
-       ``test_histogram_bins``
+     - ``test_latency_epoch_correction``, ``test_unapplied_steps_count_zero``,
+       ``test_stale_epoch_and_clamp``, ``test_histogram_bins``
      - ``test_top_latency``, ``test_top_time_steps``
    * - Steps applied while a first beat waits on ``tready``, cells held across
        three steps (corrected) and four (stale)
@@ -495,6 +495,15 @@ Corner cases
        loss. ``test_lost_saturates`` and
        ``test_largest_skip_in_order_and_one_more_beyond`` cover the checker
        alone at every window size.
+   * - A snapshot of a saturated lost counter
+     - ``SnapshotOfSaturatedLost`` of ``test_top_rx_corners`` saturates the
+       lost counter as ``LostSaturates`` does and fires a snapshot at a
+       programmed time. A cell adding loss has its first beat four cycles before
+       the snapshot and another in its cycle, and a reordered cell, a duplicate
+       and two more skips follow. The snapshot statistics of both flows, the
+       port's snapshot counters and its snapshot histogram must equal the model
+       as of the snapshot cycle, and the lost counter must read 2^32 - 1 in both
+       the snapshot and the live table.
    * - A misdelivered cell between back-to-back cells of one flow
      - In ``test_top_classes`` a flow on port 1 sends bursts of 24 back-to-back
        cells while cells of bank 0 are misrouted to port 1.
@@ -589,6 +598,16 @@ Corner cases
        histogram must equal the model. ``TIME_LO``, ``TIME_HI`` and ``EPOCH``
        are read after every step and must equal the model, with ``EPOCH``
        going from 255 to 0.
+   * - Latency with no step, or a single step, applied since reset
+     - ``LatencyBeforeAnyStep`` of ``test_top_latency`` injects cells on port 1
+       in epoch 0 with epoch fields at distances 0 to 4, whose steps were never
+       applied, and after one step cells stamped before it at distances 1 to 4,
+       where only ``S_1`` was applied. Each cell has a receive flow of its own.
+       The model must give each cell the latency the test derives from the
+       epoch rule, with every step not applied counting as zero, and each flow's
+       latency minimum, maximum and sum, the histograms and ``STALE_EPOCH`` must
+       equal the model. A port 0 flow runs through both phases, and at least
+       three of its cells are held across the step.
    * - A whole port's flows due in one slot while their channel has no credit
      - In ``test_top_credits`` 32 flows on channel 2 fall due in the same cycle
        with four credits, and again while every return is held back. In

@@ -751,6 +751,23 @@ def test_latency_epoch_correction():
     assert expected == ((300 * RESET_INC) >> 32) - ((90 * RESET_INC) >> 32)
 
 
+
+def test_unapplied_steps_count_zero():
+    analyzer = make_analyzer()
+    timebase = analyzer.timebase
+    stamp = timebase.time(20)
+    # epoch 0, every field at distance 1 to 3 names a step never applied
+    cells = [arrival(0, 50, tag, 0, epoch=(-tag) & 0xFF, timestamp=stamp) for tag in range(4)]
+    timebase.step(100, 1 << 30)
+    # epoch 1, S_1 applied and older steps not
+    cells += [arrival(0, 150, 4 + distance, 0, epoch=(1 - distance) & 0xFF, timestamp=stamp) for distance in range(4)]
+    analyzer.process(cells)
+    before = timebase.time(50) - stamp
+    after = timebase.time(150) - stamp - (1 << 30)
+    assert [analyzer.stats[tag].latency_sum for tag in range(4)] == [before] * 4
+    assert analyzer.stats[4].latency_sum == timebase.time(150) - stamp
+    assert [analyzer.stats[tag].latency_sum for tag in range(5, 8)] == [after] * 3
+
 def test_stale_epoch_and_clamp():
     analyzer = make_analyzer()
     timebase = analyzer.timebase

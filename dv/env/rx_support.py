@@ -68,6 +68,7 @@ class Injector:
 
     Cells of one port must be planned in cycle order and must not overlap. Every cell is
     stamped with the time base model, so its latency is the given number of time units.
+    A given epoch replaces that of the first-beat cycle in the epoch field.
     """
 
     def __init__(self, bench, timebase, flows_per_port: int, seed: int = 1):
@@ -79,7 +80,7 @@ class Injector:
         self.planned = []
 
     def cell(self, port: int, cycle: int, tag: int, seq: int, length: int = 64, latency: int = None,
-             damage=(), channel: int = 0) -> int:
+             damage=(), channel: int = 0, epoch: int = None) -> int:
         """Queues one cell whose first beat is presented in cycle; returns the cycle after its last beat."""
         if cycle < self.free[port]:
             raise ValueError(f"port {port}: a cell in cycle {cycle} overlaps the one before it")
@@ -88,7 +89,7 @@ class Injector:
         if latency is None:
             latency = self.random.randint(4 * CYCLE_UNITS, 40 * CYCLE_UNITS)
         stamp = (self.timebase.time(cycle) - latency) & MASK64
-        epoch = self.timebase.epoch(cycle)
+        epoch = self.timebase.epoch(cycle) if epoch is None else epoch & 0xFF
         if STALE in damage:
             epoch = (epoch - 4 - self.random.randint(0, 200)) & 0xFF
         if BAD_TAG in damage:

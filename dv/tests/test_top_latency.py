@@ -2,10 +2,11 @@ import numpy as np
 import pyuvm
 
 from dv.env.jtg_env import JtgTest
+from dv.env.rx_support import CYCLE_UNITS, Injector, check_errors
 from dv.model import fabric as fab
 from dv.model.emission import FlowConfig, KIND_RANDOM, Profile, cycles
 from dv.model.fabric import FabricSettings
-from dv.model.receive import STALE_EPOCH
+from dv.model.receive import STALE_DISTANCE, STALE_EPOCH
 
 PARAMETER_SETS = [dict(NUM_PORTS=2, FLOWS_PER_PORT=256, WINDOW=64)]
 TIMEOUT_S = 600
@@ -81,3 +82,111 @@ class LatencyThroughStepsAndStalls(JtgTest):
 
 
 WINDOW_HOLD = 150
+
+# the only step of LatencyBeforeAnyStep, large enough that a missing or doubled correction shows
+ONLY_STEP = (1 << 30) + 12_345
+ONLY_STEP_AT = 400
+# cells of the port 0 flow sent shortly before the step and held until after it
+HELD_ACROSS_STEP = range(24, 29)
+INJECT_SPACING = 12
+
+
+@pyuvm.test()
+class LatencyBeforeAnyStep(JtgTest):
+    """Latency correction while no step, and then exactly one step, has been applied since reset.
+
+    Port 1 receives injected cells of bank 1, one receive flow each, so a flow's minimum,
+    maximum and sum all equal its cell's latency. Before the step the time base is in epoch
+    0, so epoch fields 255 to 253 name only steps never applied, and every correction term is
+    zero. After the step, cells stamped before it carry epoch fields 0 to 254, which name S_1
+    and, at distances 2 and 3, older steps never applied. A port 0 flow runs through both
+    phases, with cells sent before the step held in the fabric until after it.
+    """
+
+    CYCLE_LIMIT = 12_000
+    FABRIC = FabricSettings(delay=10, jitter=6, credit_delay=5)
+    SEED = 7
+
+    def inject(self, start: int, tags, fields, latencies):
+        """One cell per tag on port 1, INJECT_SPACING cycles apart; returns their first-beat cycles."""
+        planned = []
+        for number, (tag, field, latency) in enumerate(zip(tags, fields, latencies)):
+            cycle = start + INJECT_SPACING * number
+            self.injector.cell(1, cycle, tag, 0, 64, latency=latency, epoch=field)
+            planned.append(cycle)
+        return planned
+
+    async def scenario(self):
+        env = self.env
+        side = env.flows_per_port
+        rx_corr = 4321
+        await self.wait_init()
+        await self.set_tx_corr(0, -3000)
+        await self.set_rx_corr(0, 611)
+        await self.set_rx_corr(1, rx_corr)
+        await self.set_histogram(0, 0, 18)
+        await self.set_histogram(1, 0, 19)
+        await self.write_profile(0, Profile(length=96, a=cycles(14)))
+        await self.apply_profiles()
+        flows = {0: FlowConfig(enable=True, tag=0, profile=0, start_offset=3)}
+        await self.setup_flows(flows, credit=32)
+        for seq in HELD_ACROSS_STEP:
+            env.fabric.plan(0, seq, fab.HOLD, depth=8)
+
+        # (tag, written latency) of every injected cell, None when stale
+        self.injector = Injector(self.bench, env.timebase, side, seed=self.SEED)
+        written = {}
+        distances = range(STALE_DISTANCE + 1)
+        tags = [side + 10 + distance for distance in distances]
+        latencies = [(8 + 7 * distance) * CYCLE_UNITS + 1000 * distance + 3 for distance in distances]
+        self.inject(self.cycle + 30, tags, [-distance for distance in distances], latencies)
+        for distance, tag, latency in zip(distances, tags, latencies):
+            written[tag] = (distance, None if distance == STALE_DISTANCE else latency - rx_corr)
+
+        n0 = await self.start_run()
+        await self.bench.wait_cycle(n0 + ONLY_STEP_AT)
+        bvalid = await self.step_time(ONLY_STEP)
+        applied = env.timebase.steps[-1][0]
+        await self.bench.wait_cycle(bvalid + 8)
+
+        # stamps from before the step, but at distance 0 a stamp from after it
+        tags = [side + 20 + distance for distance in distances]
+        start = self.cycle + 30
+        timebase = env.timebase
+        latencies = []
+        for distance in distances:
+            cycle = start + INJECT_SPACING * distance
+            sent = applied - 20 - 3 * distance if distance else applied + 2
+            latencies.append(timebase.time(cycle) - timebase.time(sent))
+        self.inject(start, tags, [1 - distance for distance in distances], latencies)
+        for distance, tag, latency in zip(distances, tags, latencies):
+            correction = ONLY_STEP if 1 <= distance < STALE_DISTANCE else 0
+            written[tag] = (distance, None if distance == STALE_DISTANCE else latency - rx_corr - correction)
+
+        await self.bench.wait_cycle(self.cycle + 300)
+        await self.drain(stop_at=self.cycle + 40)
+        self.replay()
+        board = self.scoreboard
+        analyzer = env.analyzer
+        self.injector.check_schedule(board)
+        self.check_transmit()
+
+        # the model against the latencies written down from the epoch rule
+        for tag, (distance, latency) in written.items():
+            verdicts = [verdict for verdict in analyzer.verdicts if verdict.flow == tag]
+            got = [(verdict.epoch_distance, verdict.latency) for verdict in verdicts]
+            board.expect(got == [(distance, latency)], f"model flow {tag}: (distance, latency) {got},"
+                                                       f" written {(distance, latency)}")
+        crossed = sorted(verdict.seq for verdict in analyzer.verdicts
+                         if verdict.flow == 0 and verdict.epoch_distance == 1)
+        board.notes.append(f"port 0 cells received one epoch late {crossed}")
+        board.expect(len(crossed) >= 3, f"only {crossed} of the port 0 cells crossed the step")
+
+        for tag in written:
+            words = await self.regs.table_read("STATS_LIVE", tag)
+            board.check_flow_stats(tag, words, analyzer)
+        await self.check_flows(flows)
+        await self.check_ports()
+        await self.check_histograms()
+        await self.check_credit_counts(exact=True)
+        await check_errors(self)

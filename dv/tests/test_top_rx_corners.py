@@ -221,7 +221,12 @@ class LostSaturates(JtgTest):
     SEED = 43
     INITIAL = 0x9000_0000
 
-    async def scenario(self):
+    async def saturate(self):
+        """Three largest skips on the last port, with the live counters read at the ceiling.
+
+        Returns the port, the saturated flow and a neighbour flow of the same bank. The
+        saturated flow then expects the offset HALF + 1, with every bitmap bit but bit 0 clear.
+        """
         env = self.env
         board = self.scoreboard
         port = env.num_ports - 1
@@ -248,15 +253,25 @@ class LostSaturates(JtgTest):
         words = await self.regs.table_read("STATS_LIVE", tag)
         board.expect(words[4] == SAT32, f"lost counter after three largest skips: {words[4]:#010x}")
         board.check_flow_stats(tag, words, reached)
+        return port, tag, neighbour
+
+    async def scenario(self):
+        port, tag, neighbour = await self.saturate()
 
         # more loss at the ceiling, and d = -2**31 once more
         items = [(HALF + 6, IN_ORDER), (HALF + 4, REORDERED), (6, IN_ORDER), (HALF + 7, BEYOND), (7, IN_ORDER)]
-        script.stream(port, self.cycle + 40, tag, items, gap=2)
+        self.script.stream(port, self.cycle + 40, tag, items, gap=2)
 
         await self.drain()
         self.replay()
+        await self.check_live(port, tag, neighbour)
+
+    async def check_live(self, port, tag, neighbour):
+        """Schedule, model classes, both flows, the port's live counters and ERR."""
+        env = self.env
+        board = self.scoreboard
         self.injector.check_schedule(board)
-        script.check_model(env.analyzer, board)
+        self.script.check_model(env.analyzer, board)
         await check_receive_flows(self, [tag])
         await check_receive_flows(self, [neighbour], {neighbour: 4})
         row = []
@@ -266,3 +281,53 @@ class LostSaturates(JtgTest):
             board.check_port_counter(port, ident, row[-1], env.analyzer)
         check_every_cell_classified(board, [row])
         await check_errors(self)
+
+
+@pyuvm.test()
+class SnapshotOfSaturatedLost(LostSaturates):
+    """A snapshot of a flow whose lost counter is saturated holds the ceiling, and later loss leaves it there."""
+
+    SNAP_LEAD = 300
+
+    async def scenario(self):
+        env = self.env
+        board = self.scoreboard
+        regs = self.regs
+        port, tag, neighbour = await self.saturate()
+
+        time = env.timebase.time(self.cycle + self.SNAP_LEAD)
+        await regs.write64("SNAP_TIME_LO", time)
+        armed = await regs.control("ARM_SNAPSHOT")
+        fire = env.timebase.fire_cycle(armed, time)
+
+        # loss at the ceiling just before the snapshot and in its cycle, then a fourth largest skip
+        script = self.script
+        script.put(port, fire - 4, tag, HALF + 3, IN_ORDER)
+        script.put(port, fire, tag, HALF + 6, IN_ORDER)
+        items = [(HALF + 4, REORDERED), (HALF + 6, DUPLICATE), (5, IN_ORDER), (HALF + 4, IN_ORDER)]
+        script.stream(port, fire + 40, tag, items, gap=2)
+
+        await self.drain()
+        await regs.wait_status_clear("SNAP_BUSY")
+        self.replay()
+        frozen = env.analyzer.snapshot(self.bench.arrivals(), fire)
+        board.notes.append(f"snapshot fired in cycle {fire}")
+        board.expect(frozen.stats[tag].lost == SAT32 and frozen.stats[tag].cells < env.analyzer.stats[tag].cells,
+                     f"model snapshot of flow {tag}: lost {frozen.stats[tag].lost:#x}, cells"
+                     f" {frozen.stats[tag].cells} of {env.analyzer.stats[tag].cells}")
+
+        words = await regs.table_read("STATS_SNAP", tag)
+        board.expect(words[4] == SAT32, f"snapshot lost counter: {words[4]:#010x}")
+        board.check_flow_stats(tag, words, frozen, "snapshot")
+        words = await regs.table_read("STATS_SNAP", neighbour)
+        board.check_flow_stats(neighbour, words, frozen, "snapshot")
+        for ident in range(NUM_PORT_COUNTERS):
+            value = await regs.table_read("PORT_SNAP", NUM_PORT_COUNTERS * port + ident, 2)
+            board.check_port_counter(port, ident, value[0] | (value[1] << 32), frozen, "snapshot")
+        await self.check_histograms("HIST_SNAP", frozen, ports=[port])
+
+        words = await regs.table_read("STATS_LIVE", tag)
+        board.expect(words[4] == SAT32, f"live lost counter after the snapshot: {words[4]:#010x}")
+        await self.check_live(port, tag, neighbour)
+        err = await regs.read("ERR")
+        board.expect(err & regs.map.mask("ERR", "SNAP_DONE"), f"ERR {err:#x} without SNAP_DONE")
