@@ -242,9 +242,11 @@ unit_gparams = $(filter $(foreach n,$(unit_params_$(1)),-G$(n)=%),$(call gparams
 # flow settings of a single unit
 # the wheel's register files go onto the track grid and a band on the layer
 # above keeps vias off their pin edges, because the pins sit 24 nm from the
-# macros' own supply straps and a via's pad there breaks the spacing
+# macros' own supply straps and a via's pad there breaks the spacing. Its cells
+# are placed less densely, because at the common density a clock leaf wire
+# ended at one macro's clock pin within spacing of that macro's supply strap.
 unit_flow_jtg_sched_wheel := POST_MACRO_PLACE_TCL=$(ROOT)/syn/macro_tracks.tcl \
-  PRE_GLOBAL_ROUTE_TCL=$(ROOT)/syn/macro_keepout.tcl
+  PRE_GLOBAL_ROUTE_TCL=$(ROOT)/syn/macro_keepout.tcl PLACE_DENSITY=0.50
 # the queue and the holding set repair hold again after the clock tree with
 # no cap on the buffers, because nearly every output of theirs comes from a
 # register and needs more buffers at the fast corner than the common cap allows

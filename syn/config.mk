@@ -30,6 +30,12 @@ ifneq ($(filter $(DESIGN_NAME),jtg_control jtg_sched_select),)
 export CORE_UTILIZATION = 25
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
+# the scheduler's run unit passes the table buses through some 1,200 cells, so
+# its die is sized by its 2,169 pins, with a pin on every track
+ifeq ($(DESIGN_NAME),jtg_sched_run)
+export CORE_UTILIZATION = 15
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
