@@ -1167,13 +1167,15 @@ Layout settings
 ---------------
 
 Every unit is laid out with the common settings of the layout flow, except
-the five below, which the flow gives settings of their own.
+the six below, which the flow gives settings of their own.
 
 The control unit (over 8,000 pins, the table buses of every unit) and the
 select stage (2,726 pins, every queue head and holding entry) have more ports
 than a die at the common utilization has pin slots. Their dies are sized by
 their pins instead, with a pin on every track and the core filled to a
-quarter.
+quarter. The scheduler's run unit passes the table buses through about 1,200
+cells and has 2,169 pins, so its core is filled to 15 % with a pin on every
+track.
 
 Each of the wheel's 56 register files (128 by 64) has its 210 signal pins in
 one M4 column on one edge, 24 nm from the macro's own M4 supply straps. An
@@ -1184,7 +1186,10 @@ and half-way between two M5 tracks. Before global routing an M5 routing
 obstruction is placed along each pin edge (``syn/macro_keepout.tcl``), 0.3 um
 outside the macro and 0.1 um over it and clear of the supply stripes, so the
 router leaves every pin on M4 and climbs to M5 beyond the band. The known
-issues give the violations left without these two steps.
+issues give the violations left without these two steps. The wheel's cells are
+placed at a density of 0.50 rather than 0.55, because at the common density a
+clock leaf wire ended at one register file's clock pin within spacing of that
+macro's M4 supply strap, and the router left three spacing violations there.
 
 The queue and the holding set drive nearly every output straight from a
 register. Against the minimum output delay of the port budget such a path
