@@ -625,9 +625,10 @@ operands are needed in the commit cycle itself, and a RAM read issued from the
 registered selection returns one cycle too late.
 
 The next pointers stay in flip-flops. One port's array of 512 x 9 bits with 19
-write ports and 2 read ports synthesizes to 91,128 cells, 4,608 of them
-flip-flops, and 11,398 um2, and meets the clock with 58.4 ps to spare (``make
-synth-unit UNIT=jtg_sched_links`` at the default size). No RAM organization of
+write ports and 2 read ports synthesizes to 73,297 cells, 4,608 of them
+flip-flops, and 10,053 um2, and meets the clock by 242.3 ps by the timing report
+and by 10.9 ps by the estimate (``make synth-unit UNIT=jtg_sched_links`` at the
+default size, on the RTL of d0ff360). No RAM organization of
 the PDK's one-read one-write register files takes its writes. A scanned fine
 slot brings up to eight channel lists in one cycle, and each list that joins a
 queue of two or more cells writes ``next[tail]`` of its own queue, so eight
@@ -787,12 +788,11 @@ Size by sub-unit
 ~~~~~~~~~~~~~~~~
 
 One port's scheduler at the default size, each sub-unit synthesized alone
-with ``make synth-unit UNIT=...`` on the RTL of 596ea36 (the link store with
+with ``make synth-unit UNIT=...`` on the RTL of d0ff360 (the link store with
 the 19 write ports and 2 read ports that the scheduler gives it). The
 formation's figures include its flop arrays and the random gap logic, which
 it instantiates. The whole scheduler (``make synth-unit UNIT=jtg_sched``)
-gave 307,607 cells, 41,650 flip-flops and 126 macros on the same RTL less
-the flush fix of the holding movers.
+gave 302,517 cells, 42,750 flip-flops and 126 macros on the same RTL.
 
 .. list-table::
    :header-rows: 1
@@ -803,45 +803,55 @@ the flush fix of the holding movers.
      - Macros
      - Area (um2)
    * - ``jtg_sched_form`` (with ``jtg_sched_fields`` and ``jtg_sched_gap``)
-     - 112,037
-     - 27,521
+     - 111,097
+     - 27,917
      - 28
-     - 24,285
+     - 24,476
    * - ``jtg_sched_fields``
-     - 91,212
-     - 24,064
+     - 92,069
+     - 24,258
      - 0
-     - 13,751
+     - 13,882
    * - ``jtg_sched_links``
-     - 91,128
+     - 73,297
      - 4,608
      - 0
-     - 11,398
+     - 10,053
    * - ``jtg_sched_order``
-     - 50,519
-     - 794
+     - 50,537
+     - 928
      - 0
-     - 5,975
+     - 5,989
    * - ``jtg_sched_wheel``
-     - 21,290
-     - 3,590
+     - 21,371
+     - 3,793
      - 76
-     - 24,017
+     - 24,118
    * - ``jtg_sched_profile``
      - 9,074
      - 2,349
      - 6
      - 2,692
    * - ``jtg_sched_select``
-     - 5,796
-     - 141
+     - 8,569
+     - 293
      - 0
-     - 749
+     - 1,162
+   * - ``jtg_sched_commit``
+     - 854
+     - 25
+     - 8
+     - 2,300
    * - ``jtg_sched_hold``
-     - 1,209
-     - 393
+     - 1,254
+     - 408
      - 0
-     - 180
+     - 186
+   * - ``jtg_sched_run``
+     - 1,207
+     - 123
+     - 0
+     - 144
    * - ``jtg_sched_slip``
      - 1,152
      - 204

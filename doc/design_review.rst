@@ -335,7 +335,7 @@ was reviewed as a change of the manual's credit paragraph before the RTL.
        late-queue links and four wheel links), which no one-read one-write
        register file takes.
      - low
-     - None. The pointers stay in flip-flops, 91,128 cells a port at the
+     - None. The pointers stay in flip-flops, 73,297 cells a port at the
        default size. The design manual gives the reason that no RAM
        organization serves.
      - ``make synth-unit UNIT=jtg_sched_links``

@@ -13,44 +13,51 @@ Timing and area
 
    * - Issue
      - Reason or figure
-   * - 384 MHz is not met by the flow scheduler by the timing report
-     - One port's scheduler alone (``make synth-unit UNIT=jtg_sched``, 307,607
-       cells) meets the clock by the estimate with 33 ps to spare and misses
-       by -840.9 ps by the timing report, on the RTL of 596ea36 without the
-       flush fix of the holding movers. The timing report's worst path runs
-       from the run cycle register through 25 cells of the wheel's scan to the
-       read bank select of a scan copy (``read_bank_q``). The estimate's
-       latest path runs from the ``quiesce_i`` input through the commit to a
-       partial product of the random gap (``f1_part_low_q``). The timing
-       report can move between builds also in units a change does not touch,
-       because synthesis optimizes against the estimate.
-   * - The whole design misses 384 MHz
-     - ``make synth`` of the default build on the RTL of 596ea36 (3,194,485
-       cells) misses by -2,386.7 ps by the timing report, from a scheduler's
-       run cycle register through the wheel's scan to ``scan_live_q``, and by
-       -42.2 ps by the estimate, at a link write of the wheel
-       (``link_next_o``). Outside the scheduler only the builder fails, by
-       -1,023.1 ps at 95 endpoints, on paths from the scheduler's run cycle
-       register to the builder's slip (``slip_q``).
+   * - 384 MHz is not met by the whole design
+     - ``make synth`` of the default build on the RTL of d0ff360 (WHOLE_CELLS
+       cells) misses by WHOLE_TR ps by the timing report, WHOLE_TR_PATH, and by
+       WHOLE_EST ps by the estimate, WHOLE_EST_PATH. WHOLE_FAILING No path
+       starts at a run cycle register any more: every reader of the run cycle
+       keeps its own copy (Jasmine-TG design, section Run cycle and its
+       copies). Two attempts were made on that structure, first with the
+       copies as counters of their own, and then with their segment carries
+       and outputs registered, the next pointers' written value formed as an
+       or of single writers and the select stage's record read out beside the
+       winner's search. The timing report takes wires by fan-out before any
+       buffering, and synthesis, which optimizes against the estimate, builds
+       long chains where the estimate leaves slack, so the report misses at
+       high-fanout registers such as the formation's mode and ideal registers.
+   * - 384 MHz is not met by one port's flow scheduler alone
+     - ``make synth-unit UNIT=jtg_sched`` on the RTL of d0ff360 (302,517 cells)
+       meets the clock by the estimate with 39.4 ps to spare and misses by
+       -436.8 ps by the timing report, from the ``quiesce_i`` input through
+       the commit to a partial product of the random gap (``f1_part_low_q``),
+       48 levels. Of its 2,224 failing endpoints, 696 start at the inputs
+       ``quiesce_i`` and ``desc_ready_i``, which flops of the credit manager
+       and the builder drive in the chip but which get the unit's 30 % input
+       budget here, and 1,306 at the formation's mode register ``f1_mode_q``.
+       The select stage misses by -100.2 ps from a holding entry's flag
+       (``fresh_q``) to the selected due.
    * - Builder stamp sum misses by the timing report at the unit's ports
-     - ``make synth-unit UNIT=jtg_builder`` gives -93.3 ps from ``tx_corr_i``
-       to ``stamp_time_q`` (+3.9 ps by the estimate) under the chip's 30 %
-       input budget. In the chip that input comes from flops of the time base.
+     - ``make synth-unit UNIT=jtg_builder`` on the RTL of d0ff360 gives
+       -112.2 ps from ``time_ahead_i`` to ``stamp_time_q`` (+16.5 ps by the
+       estimate) under the chip's 30 % input budget. In the chip that input
+       comes from flops of the time base, and the builder meets the clock in
+       the whole design (WHOLE_BUILDER ps by the timing report).
    * - Scheduler next pointers are flip-flops
      - The requirements keep the wheel's flow lists in SRAM. The next pointers
-       of a port are flip-flops with 19 write ports, 91,128 cells at the
+       of a port are flip-flops with 19 write ports, 73,297 cells at the
        default size (``make synth-unit UNIT=jtg_sched_links``), because no
        organization of the one-read one-write register files takes the writes
        of one cycle (design manual, Flow scheduler, Cell store and next
        pointers).
    * - The block is laid out unit by unit
-     - The smallest configuration synthesizes to 501,531 cells on the RTL of
-       f010013 (``make netlist-test``), far past the 40,000 cells of one
+     - The smallest configuration synthesizes to NETLIST_CELLS cells on the RTL
+       of d0ff360 (``make netlist-test``), far past the 40,000 cells of one
        layout, so each unit is laid out alone with the top's port budget at
        its ports. A path through logic on both sides of a unit boundary is
-       timed in full only by synthesis of the top (``make synth``, the row
-       on the whole design above), and so are the commit stage and the due
-       and cell stores, which sit in the scheduler's own module.
+       timed in full only by synthesis of the top (``make synth``, the row on
+       the whole design above).
    * - The queue and the holding set need a hold repair of their own
      - Nearly every output of these units comes straight from a register, and
        at the fast corner each such output needs several hold buffers to meet
@@ -86,7 +93,11 @@ Timing and area
        and its routed netlist is proved equal to the RTL (``make pnr-equiv
        PNR_UNIT=jtg_sched_wheel``). Both settings are given to the wheel alone
        (Jasmine-TG design, section Layout settings). The other units with
-       register files route clean without them.
+       register files route clean without them. On the RTL of d0ff360 the
+       wheel also needs a placement density of 0.50: at the common 0.55 the
+       router leaves three M4 spacing violations between a clock leaf wire and
+       one register file's pin edge and supply strap, the same with another
+       router seed.
    * - Builder ``idle_o`` is not a flop output
      - It depends on ``tx_tready_i`` through one gate so that a resynchronization
        leaves phase ``STOP`` in the accept cycle of the last beat.

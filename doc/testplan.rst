@@ -98,6 +98,11 @@ Checks made in every traffic test
   counters read from the design.
 * Every ``CREDIT_COUNT`` lies between 0 and ``CREDIT_INIT`` and equals the model
   once traffic has stopped.
+* Every copy of a port's run cycle (the wheel's scan slot and look-ahead, the
+  placement, eligibility, enable and paced bases and the builder's count and
+  limit base) equals the run cycle plus its lead in every cycle, and the
+  wheel's scan flag equals the sign compare it stands for (assertions in the
+  scheduler, the wheel, the formation arrays, the builder and the top).
 
 Features and tests
 ------------------

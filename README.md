@@ -14,11 +14,14 @@ software is [sw/jtg_regs.h](sw/jtg_regs.h).
 
 ## Status
 
-The block is not released, because it does not meet the 384 MHz clock. One
-port's flow scheduler misses it by the timing report in the wheel's scan, and
-so does the whole design (`make synth-unit UNIT=jtg_sched`, `make synth`).
-Every unit and feature of the requirements is built and runs at the top level,
-and no data corruption or hang is known.
+The block is not released, because it does not meet the 384 MHz clock. The
+whole design misses by WHOLE_TR ps by the timing report and by WHOLE_EST ps by
+the synthesis estimate (`make synth`), and one port's flow scheduler alone
+misses by the timing report (`make synth-unit UNIT=jtg_sched`). Every unit of
+the layout table routes clean and meets both corners, and every routed netlist
+is proved equal to its RTL. Every unit and feature of the requirements is
+built and runs at the top level, and no data corruption or hang is known. The
+figures below come from the RTL of revision d0ff360.
 
 ## Block diagram
 
@@ -142,58 +145,58 @@ a minimum and a maximum input or output delay.
 
 The block is far larger than the 40,000 cells that one layout takes. Even the
 smallest configuration (`NUM_PORTS` 2, `FLOWS_PER_PORT` 64, `WINDOW` 32)
-synthesizes to 501,531 cells (`make netlist-test`), so the block is laid out
+synthesizes to NETLIST_CELLS cells (`make netlist-test`), so the block is laid out
 unit by unit at that configuration, from the same settings and constraints,
 and each unit's ports get the same budget as the top's ports. The scheduler
-(150,931 cells by `make pnr-synth PNR_UNIT=jtg_sched`) is laid out by its
-parts. `make pnr` fails unless every net is routed, the router leaves no DRC
+is laid out by its parts, and its own module holds only their instances. `make pnr` fails unless every net is routed, the router leaves no DRC
 violation and no setup or hold slack is negative at either corner.
 `scripts/pnr_report.py` reads the figures from the flow's reports.
 
-Five units have settings of their own, whose reasons are given in the design
-manual (Jasmine-TG design, section Layout settings). The control unit and the
-select stage take a die sized by their pins (`syn/config.mk`). The wheel's
-register files are moved onto the track grid and their pin edges kept free of
-vias from the layer above (`unit_flow_jtg_sched_wheel` in the Makefile). The
+Six units have settings of their own, whose reasons are given in the design
+manual (Jasmine-TG design, section Layout settings). The control unit, the
+select stage and the scheduler's run unit take a die sized by their pins
+(`syn/config.mk`). The wheel's register files are moved onto the track grid
+and their pin edges kept free of vias from the layer above, and its cells are
+placed at a lower density (`unit_flow_jtg_sched_wheel` in the Makefile). The
 queue and the holding set repair hold a second time after the clock tree
 (`unit_flow_jtg_sched_queue`, `unit_flow_jtg_sched_hold`).
 
 Every row below is measured by `make pnr PNR_UNIT=unit` and `make pnr-equiv
-PNR_UNIT=unit` on the RTL of revision `RELEASE_REV`. Cells exclude fill and
+PNR_UNIT=unit` on the RTL of revision d0ff360. Cells exclude fill and
 tap cells, and are counted after layout, with the clock tree and the repair
 buffers.
 
 | Unit | Cells | Area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted | Routed netlist equal to RTL |
 |---|---|---|---|---|---|---|---|---|---|
-| `jtg_builder` | 10,837 | 1,526 | 202.9 | 38.2 | 928.5 | 14.9 | 0 | 0 | proved |
-| `jtg_verifier` | 14,391 | 2,048 | 809.0 | 32.0 | 1,011.7 | 11.7 | 0 | 0 | proved |
-| `jtg_checker` | 26,907 | 5,150 | 653.5 | 27.0 | 1,596.4 | 28.6 | 0 | 0 | proved |
-| `jtg_slowpath` | 11,506 | 1,647 | 1,172.4 | 30.4 | 1,526.4 | 14.1 | 0 | 0 | proved |
-| `jtg_stats` | 64,118 | 17,817 | 378.0 | 29.2 | 955.4 | 17.8 | 0 | 0 | proved |
-| `jtg_control` | 22,605 | 2,886 | 1,393.7 | 44.7 | 1,594.7 | 31.8 | 0 | 0 | proved |
+| `jtg_builder` | 11,145 | 1,601 | 241.6 | 50.4 | 932.1 | 11.0 | 0 | 0 | proved |
+| `jtg_verifier` | 14,370 | 2,038 | 786.4 | 36.8 | 1,011.9 | 8.9 | 0 | 0 | proved |
+| `jtg_checker` | 28,981 | 5,495 | 768.9 | 33.3 | 1,564.2 | 30.1 | 0 | 0 | proved |
+| `jtg_slowpath` | 11,599 | 1,656 | 1,236.7 | 33.5 | 1,554.8 | 14.1 | 0 | 0 | proved |
+| `jtg_stats` | 64,459 | 17,843 | 441.0 | 36.9 | 955.5 | 16.5 | 0 | 0 | proved |
+| `jtg_control` | 22,881 | 2,914 | 1,388.8 | 43.0 | 1,598.8 | 32.7 | 0 | 0 | proved |
 | `jtg_credit` | 7,306 | 880 | 716.5 | 35.2 | 895.1 | 12.1 | 0 | 0 | proved |
-| `jtg_timebase` | 6,128 | 888 | 669.1 | 55.0 | 1,307.4 | 12.4 | 0 | 0 | proved |
-| `jtg_sched_form` | 23,356 | 4,865 | 142.7 | 29.4 | 596.4 | 21.6 | 0 | 0 | proved |
+| `jtg_timebase` | 6,032 | 886 | 668.0 | 52.8 | 1,303.3 | 11.8 | 0 | 0 | proved |
+| `jtg_sched_run` | 2,897 | 284 | 701.3 | 38.7 | 869.1 | 16.2 | 0 | 0 | proved |
+| `jtg_sched_commit` | 26,843 | 3,899 | 732.9 | 38.0 | 892.7 | 17.9 | 0 | 0 | proved |
+| `jtg_sched_form` | 24,695 | 5,107 | 194.3 | 29.8 | 617.8 | 21.5 | 0 | 0 | proved |
 | `jtg_sched_profile` | 10,702 | 2,889 | 403.6 | 44.8 | 727.8 | 39.1 | 0 | 0 | proved |
 | `jtg_sched_slip` | 1,534 | 645 | 516.3 | 42.0 | 1,433.4 | 16.2 | 0 | 0 | proved |
 | `jtg_sched_queue` | 2,197 | 270 | 808.1 | 70.0 | 929.2 | 17.7 | 0 | 0 | proved |
-| `jtg_sched_links` | 10,230 | 1,169 | 588.3 | 128.2 | 819.9 | 49.0 | 0 | 0 | proved |
-| `jtg_sched_order` | 63,658 | 6,963 | 241.0 | 50.2 | 1,074.5 | 36.1 | 0 | 0 | proved |
-| `jtg_sched_select` | 8,889 | 995 | 219.5 | 71.8 | 649.3 | 16.1 | 0 | 0 | proved |
-| `jtg_sched_hold` | 2,949 | 336 | 1,468.3 | 68.5 | 1,650.9 | 17.1 | 0 | 0 | proved |
-| `jtg_sched_fields` | 14,374 | 2,046 | 60.0 | 41.2 | 554.1 | 40.6 | 0 | 0 | proved |
-| `jtg_sched_wheel` | 32,464 | 19,924 | 228.4 | 54.6 | 680.7 | 25.8 | 0 | 0 | proved |
+| `jtg_sched_links` | 7,921 | 973 | 588.4 | 102.6 | 821.6 | 26.0 | 0 | 0 | proved |
+| `jtg_sched_order` | 63,590 | 6,942 | 220.9 | 45.6 | 1,068.3 | 34.5 | 0 | 0 | proved |
+| `jtg_sched_select` | 12,393 | 1,470 | 213.4 | 33.8 | 642.9 | 15.8 | 0 | 0 | proved |
+| `jtg_sched_hold` | 3,040 | 346 | 1,462.0 | 88.6 | 1,649.4 | 17.1 | 0 | 0 | proved |
+| `jtg_sched_fields` | 14,634 | 2,122 | 55.8 | 44.7 | 553.4 | 22.0 | 0 | 0 | proved |
+| `jtg_sched_wheel` | 31,663 | 19,961 | 464.1 | 55.5 | 766.8 | 21.0 | 0 | 0 | proved |
 
 The random gap logic (`jtg_sched_gap`) has no register of its own and is
 instantiated in the formation, so it is laid out as part of `jtg_sched_form`,
 between the formation's registers, and has no row. The formation arrays
 (`jtg_sched_fields`) are instantiated in the formation as well, so the
-formation's row includes them, beside a row of their own. The commit stage,
-the due store and the cell store sit in the scheduler's own module and are in
-no row. The order stage (50,519 cells by `make pnr-synth
-PNR_UNIT=jtg_sched_order`) is past the 40,000 cells of one layout and routes
-clean. A path that runs through logic on both sides of a unit boundary is
-timed in full only by synthesis of the top (see the known issues).
+formation's row includes them, beside a row of their own. The order stage and
+the statistics are past the 40,000 cells of one layout and route clean. A path
+that runs through logic on both sides of a unit boundary is timed in full only
+by synthesis of the top (see the known issues).
 
 ## Measured results
 
@@ -210,7 +213,7 @@ timed in full only by synthesis of the top (see the known issues).
 | Line and branch coverage at least 90%, every cover point of the test plan hit | 99.9% of lines (2,940 of 2,944), 99.2% of branches (1,090 of 1,099), 23 of 23 cover points | `make coverage` in `.ci/run`, every case of its list |
 | RTL mutants killed by the named test | 29 of 32 killed, 2 proved equivalent (`verifier.01`, `sched.05`), 1 waived as equivalent (`sched.08`), none open | `make mutants` in `.ci/run`, every row |
 | Snapshot copy within 4,096 cycles | about 180 cycles (2 ports, 256 flows) and 250 cycles (default), worst 2,126 at full load on one flow in the unit test | `make test` (`test_top_rx_snapshot`, `test_stats`) |
-| 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | not met: the flow scheduler misses (see Synthesis below), every other unit meets by the synthesis estimate | `make synth`, `make synth-unit` |
+| 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | not met: the whole design misses by WHOLE_TR ps by the timing report and WHOLE_EST ps by the estimate, in the flow scheduler (see Synthesis below) | `make synth`, `make synth-unit` |
 
 ### Synthesis
 
@@ -226,34 +229,19 @@ budgets of 30 % of the cycle each.
 
 | Unit | Cells | Macros | Area (um2) | Slack, timing report (ps) | Slack, estimate (ps) | Worst path of the timing report | Slack in the whole design, timing report (ps), by `make synth` | Measured by |
 |---|---|---|---|---|---|---|---|---|
-| `jtg_sched` | 307,607 | 126 | 75,497 | -840.9 | 33 | `run_cycle_q` through the wheel's scan to a scan copy's `read_bank_q`, 25 cells (see the known issues) | -2,386.7, in the same scan | `make synth-unit UNIT=jtg_sched` |
-| `jtg_builder` | 9,337 | 0 | 1,420 | -93.3 | 3.9 | input `tx_corr_i` to the stamp sum `stamp_time_q`, 40 cells | -1,023.1, from the scheduler's run cycle register to the slip `slip_q` | `make synth-unit UNIT=jtg_builder` |
-| `jtg_verifier` | 12,277 | 0 | 1,832 | 454.6 | 75.3 | `in_cell_q` to `crc_q` | 523.4 | `make synth-unit UNIT=jtg_verifier` |
-| `jtg_timebase` | 3,744 | 0 | 691 | 315.3 | 458.8 | input `arm_i` to an event's `low_reached_q` | 394.1 | `make synth-unit UNIT=jtg_timebase` |
-| `jtg_credit` | 23,597 | 0 | 3,024 | 107.9 | 274.6 | input `port_idle_i` to a port's drain counter `drain_q`, 29 cells | 450.0 | `make synth-unit UNIT=jtg_credit` |
-| `jtg_control` | 39,747 | 0 | 5,414 | 982.4 | 646.3 | input `stats_table_rsp_i` to the table read data | 222.2 | `make synth-unit UNIT=jtg_control` |
-| `jtg_checker` | 8,930 | 14 | 4,865 | 328.7 | 101.6 | slow-path queue head to the write address of the own-port queue | 23.3 | `make synth-unit UNIT=jtg_checker` |
-| `jtg_slowpath` | 42,431 | 0 | 6,146 | 126.7 | 128.0 | stage read pointer to `move_record_q` | 464.2 | `make synth-unit UNIT=jtg_slowpath` |
-| `jtg_stats` | 52,642 | 58 | 24,120 | 193.2 | 19.4 | input `rx_event_i` to a port counter's snapshot `snap_q` | 114.9 | `make synth-unit UNIT=jtg_stats` |
+SYNTH_TABLE
 
-The builder's miss in the timing report of its unit is on an input that flops
-of the time base drive in the chip, so its 30 % budget is a unit-level
-artefact, and the estimate meets it. The whole-design column and the table
-below come from one `make synth`.
-
-The whole design is measured by `make synth`, which writes the worst path
-ending in each unit to `build/synth/summary.txt` and
-`build/synth/timing_units.rpt`, and the worst 20,000 failing endpoints to
-`build/synth/failing.rpt`.
+Every row and the whole design's figures below come from the RTL of d0ff360.
+The scheduler's and the builder's misses in the timing report of their units
+start mostly at inputs that flops of other units drive in the chip, under the
+30 % input budget of a unit synthesized alone (see the known issues). The
+whole design is measured by `make synth`, which writes the worst path ending
+in each unit to `build/synth/summary.txt` and `build/synth/timing_units.rpt`,
+and the worst 20,000 failing endpoints to `build/synth/failing.rpt`.
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Cells | 3,194,485, of which 524,375 flip-flops | `make synth` |
-| Macros | 1,584 | `make synth` |
-| Area | 877,842 um2 | `make synth` |
-| Worst slack, timing report | -2,386.7 ps, a scheduler's run cycle register through the wheel's scan to `scan_live_q`, 18 levels | `make synth` |
-| Worst slack, estimate | -42.2 ps, ending at a link store write (`link_next_o`) | `make synth` |
-| Failing endpoints outside the scheduler | the builder only (95 endpoints, worst -1,023.1 ps), on paths from the scheduler's run cycle register to the slip `slip_q` | `make synth` |
+WHOLE_TABLE
 
 ### Netlist simulation
 
@@ -261,8 +249,8 @@ The synthesis netlist of the whole top at the smallest configuration runs the
 top-level test `BackToBack64` in the simulator in four states from X, with the
 PDK's cell models (`make netlist-test`). Every top-level test checks in a
 four-state run that the control outputs (every valid, ready and `irq_o`) are
-known from reset on. The netlist (501,531 cells) passes, control outputs
-included, in a simulation of 37 minutes.
+known from reset on. On the RTL of d0ff360 the netlist (NETLIST_CELLS cells)
+NETLIST_RESULT
 
 ## Known issues
 
