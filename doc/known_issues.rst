@@ -14,19 +14,27 @@ Timing and area
    * - Issue
      - Reason or figure
    * - 384 MHz is not met by the whole design
-     - ``make synth`` of the default build on the RTL of d0ff360 (WHOLE_CELLS
-       cells) misses by WHOLE_TR ps by the timing report, WHOLE_TR_PATH, and by
-       WHOLE_EST ps by the estimate, WHOLE_EST_PATH. WHOLE_FAILING No path
-       starts at a run cycle register any more: every reader of the run cycle
-       keeps its own copy (Jasmine-TG design, section Run cycle and its
-       copies). Two attempts were made on that structure, first with the
-       copies as counters of their own, and then with their segment carries
-       and outputs registered, the next pointers' written value formed as an
-       or of single writers and the select stage's record read out beside the
-       winner's search. The timing report takes wires by fan-out before any
-       buffering, and synthesis, which optimizes against the estimate, builds
-       long chains where the estimate leaves slack, so the report misses at
-       high-fanout registers such as the formation's mode and ideal registers.
+     - ``make synth`` of the default build on the RTL of d0ff360 (3,072,703
+       cells) misses by -472.2 ps by the timing report, from a flow register
+       of a scheduler's formation (``f2_flow_q``) to a partial product of the
+       random gap (``f1_part_high_q``), 46 levels, and by -39.6 ps by the
+       estimate, from the wheel's placed flow register to its link write
+       output (``link_next_o``), two cells that the estimate gives 195 ps to
+       leave the wheel. Of the 5,881 failing endpoints of the timing report,
+       5,879 are in the schedulers, most of them starting at the profile
+       index register of the formation slot (4,101) and at the formation's
+       ideal register (1,116), and 2 are in a checker (-0.4 ps). No path
+       starts at a run cycle register: every reader of the run cycle keeps its
+       own copy (Jasmine-TG design, section Run cycle and its copies). Two
+       attempts were made on that structure, first with the copies as
+       counters of their own, and then with their segment carries and outputs
+       registered, the next pointers' written value formed as an or of single
+       writers and the select stage's record read out beside the winner's
+       search. The best build of the second attempt, before the scheduler's
+       own logic moved into its run and commit units, gave -463.5 ps and
+       -39.6 ps. The timing report takes wires by fan-out before any
+       buffering, and synthesis, which optimizes against the estimate, leaves
+       long chains behind high-fanout registers where the estimate has slack.
    * - 384 MHz is not met by one port's flow scheduler alone
      - ``make synth-unit UNIT=jtg_sched`` on the RTL of d0ff360 (302,517 cells)
        meets the clock by the estimate with 39.4 ps to spare and misses by
@@ -43,7 +51,7 @@ Timing and area
        -112.2 ps from ``time_ahead_i`` to ``stamp_time_q`` (+16.5 ps by the
        estimate) under the chip's 30 % input budget. In the chip that input
        comes from flops of the time base, and the builder meets the clock in
-       the whole design (WHOLE_BUILDER ps by the timing report).
+       the whole design (+134.2 ps by the timing report).
    * - Scheduler next pointers are flip-flops
      - The requirements keep the wheel's flow lists in SRAM. The next pointers
        of a port are flip-flops with 19 write ports, 73,297 cells at the
@@ -52,7 +60,7 @@ Timing and area
        of one cycle (design manual, Flow scheduler, Cell store and next
        pointers).
    * - The block is laid out unit by unit
-     - The smallest configuration synthesizes to NETLIST_CELLS cells on the RTL
+     - The smallest configuration synthesizes to 531,228 cells on the RTL
        of d0ff360 (``make netlist-test``), far past the 40,000 cells of one
        layout, so each unit is laid out alone with the top's port budget at
        its ports. A path through logic on both sides of a unit boundary is

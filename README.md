@@ -15,7 +15,7 @@ software is [sw/jtg_regs.h](sw/jtg_regs.h).
 ## Status
 
 The block is not released, because it does not meet the 384 MHz clock. The
-whole design misses by WHOLE_TR ps by the timing report and by WHOLE_EST ps by
+whole design misses by -472.2 ps by the timing report and by -39.6 ps by
 the synthesis estimate (`make synth`), and one port's flow scheduler alone
 misses by the timing report (`make synth-unit UNIT=jtg_sched`). Every unit of
 the layout table routes clean and meets both corners, and every routed netlist
@@ -145,7 +145,7 @@ a minimum and a maximum input or output delay.
 
 The block is far larger than the 40,000 cells that one layout takes. Even the
 smallest configuration (`NUM_PORTS` 2, `FLOWS_PER_PORT` 64, `WINDOW` 32)
-synthesizes to NETLIST_CELLS cells (`make netlist-test`), so the block is laid out
+synthesizes to 531,228 cells (`make netlist-test`), so the block is laid out
 unit by unit at that configuration, from the same settings and constraints,
 and each unit's ports get the same budget as the top's ports. The scheduler
 is laid out by its parts, and its own module holds only their instances. `make pnr` fails unless every net is routed, the router leaves no DRC
@@ -213,7 +213,7 @@ by synthesis of the top (see the known issues).
 | Line and branch coverage at least 90%, every cover point of the test plan hit | 99.9% of lines (2,940 of 2,944), 99.2% of branches (1,090 of 1,099), 23 of 23 cover points | `make coverage` in `.ci/run`, every case of its list |
 | RTL mutants killed by the named test | 29 of 32 killed, 2 proved equivalent (`verifier.01`, `sched.05`), 1 waived as equivalent (`sched.08`), none open | `make mutants` in `.ci/run`, every row |
 | Snapshot copy within 4,096 cycles | about 180 cycles (2 ports, 256 flows) and 250 cycles (default), worst 2,126 at full load on one flow in the unit test | `make test` (`test_top_rx_snapshot`, `test_stats`) |
-| 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | not met: the whole design misses by WHOLE_TR ps by the timing report and WHOLE_EST ps by the estimate, in the flow scheduler (see Synthesis below) | `make synth`, `make synth-unit` |
+| 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | not met: the whole design misses by -472.2 ps by the timing report and -39.6 ps by the estimate, in the flow scheduler (see Synthesis below) | `make synth`, `make synth-unit` |
 
 ### Synthesis
 
@@ -229,7 +229,15 @@ budgets of 30 % of the cycle each.
 
 | Unit | Cells | Macros | Area (um2) | Slack, timing report (ps) | Slack, estimate (ps) | Worst path of the timing report | Slack in the whole design, timing report (ps), by `make synth` | Measured by |
 |---|---|---|---|---|---|---|---|---|
-SYNTH_TABLE
+| `jtg_sched` | 302,517 | 126 | 75,931 | -436.8 | 39.4 | `quiesce_i` to `u_form.f1_part_low_q`, 48 levels | -472.2 | `make synth-unit UNIT=jtg_sched` |
+| `jtg_builder` | 9,334 | 0 | 1,440 | -112.2 | 16.5 | `time_ahead_i` to `stamp_time_q`, 40 levels | 134.2 | `make synth-unit UNIT=jtg_builder` |
+| `jtg_verifier` | 12,298 | 0 | 1,842 | 505.3 | 149.2 | `in_cell_q` to `crc_q`, 22 levels | 487.4 | `make synth-unit UNIT=jtg_verifier` |
+| `jtg_timebase` | 3,751 | 0 | 691 | 315.3 | 451.8 | `arm_i` to `g_event[0].u_event.low_reached_q`, 22 levels | 110.9 | `make synth-unit UNIT=jtg_timebase` |
+| `jtg_credit` | 23,597 | 0 | 3,024 | 107.9 | 274.6 | `port_idle_i` to `g_port[7].u_port.drain_q`, 29 levels | 426.3 | `make synth-unit UNIT=jtg_credit` |
+| `jtg_control` | 39,960 | 0 | 5,426 | 793.2 | 123.6 | `u_axil.read_addr_q` to `u_axil.rdata_q`, 23 levels | 167.3 | `make synth-unit UNIT=jtg_control` |
+| `jtg_checker` | 9,761 | 14 | 5,049 | 66.7 | 74.0 | `u_slow_queue.head_q` to `u_slow_queue.stored_q`, 41 levels | -0.4 | `make synth-unit UNIT=jtg_checker` |
+| `jtg_slowpath` | 42,036 | 0 | 6,094 | 186.4 | 143.3 | `g_port[3].u_stage.read_pointer_q` to `move_record_q`, 32 levels | 502.7 | `make synth-unit UNIT=jtg_slowpath` |
+| `jtg_stats` | 52,738 | 58 | 24,154 | 102.5 | 8.3 | `rx_event_i` to `u_ports.snap_q[12]`, 29 levels | 206.3 | `make synth-unit UNIT=jtg_stats` |
 
 Every row and the whole design's figures below come from the RTL of d0ff360.
 The scheduler's and the builder's misses in the timing report of their units
@@ -241,7 +249,12 @@ and the worst 20,000 failing endpoints to `build/synth/failing.rpt`.
 
 | Figure | Value | Measured by |
 |---|---|---|
-WHOLE_TABLE
+| Cells | 3,072,703, of which 538,227 flip-flops | `make synth` |
+| Macros | 1,584 | `make synth` |
+| Area | 875,061 um2 | `make synth` |
+| Worst slack, timing report | -472.2 ps, a flow register of a scheduler's formation (`f2_flow_q`) to a partial product of the random gap (`f1_part_high_q`), 46 levels | `make synth` |
+| Worst slack, estimate | -39.6 ps, ending at a link store write of a wheel (`link_next_o`) | `make synth` |
+| Failing endpoints of the timing report | 5,881, of which 5,879 in the schedulers and 2 in a checker (worst -0.4 ps) | `make synth` |
 
 ### Netlist simulation
 
@@ -249,8 +262,8 @@ The synthesis netlist of the whole top at the smallest configuration runs the
 top-level test `BackToBack64` in the simulator in four states from X, with the
 PDK's cell models (`make netlist-test`). Every top-level test checks in a
 four-state run that the control outputs (every valid, ready and `irq_o`) are
-known from reset on. On the RTL of d0ff360 the netlist (NETLIST_CELLS cells)
-NETLIST_RESULT
+known from reset on. On the RTL of d0ff360 the netlist (531,228 cells)
+passes, control outputs included, in a simulation of 32 minutes.
 
 ## Known issues
 
