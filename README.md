@@ -121,11 +121,12 @@ formal` runs as many proof tasks at a time as there are cores, and limits each
 process of a task by its processor time, so a loaded machine does not stop a
 proof. Each step prints its wall and processor time.
 
-A clean-clone CI run with an empty HOME, limited to four cores of this
-machine, took 3,177 s and passed 194 checks: lint 222 s (747 s of processor
-time), the simulator's tests 682 s (2,545 s), elaboration 7 s, formal 617 s
-(2,249 s), coverage 1,461 s (5,724 s, 41 cases) and mutants 177 s (555 s)
-(`bash .ci/run`).
+A clean-clone CI run on d0ff360 with an empty HOME, limited to four cores of
+this machine (`bash .ci/run`), took 3,085 s and passed 198 checks: lint 239 s
+(779 s of processor time), the simulator's tests 642 s (2,306 s), elaboration
+8 s, formal 606 s (2,202 s), coverage 1,436 s (5,646 s, 41 cases) and mutants
+146 s (472 s). The netlist run from X ran on the other four cores during its
+first 19 minutes.
 
 ## Parameters
 
@@ -210,8 +211,8 @@ by synthesis of the top (see the known issues).
 | A cell lagging its due by more than 2^31 cycles is still ordered and sent correctly | the scheduler's due compares proved exact for any two run cycles less than 2^47 apart, across 2^47 and 2^48 | `make formal` (`jtg_sched_compare`) |
 | The slow path moves records in arrival order to their own bank, loses and duplicates none, and delivers each within its bound | full proof by k-induction at 2 ports and 2 flows a port | `make formal` (`jtg_slowpath`) |
 | Every enabled flow is linked exactly once in the scheduler, none is lost or linked twice, and a due offer with credit is committed | bounded proof to 26 cycles at 4 flows, 2 channels and a 32-slot fine wheel, with flow writes held off until the scan runs | `make formal` (`jtg_sched_list`) |
-| Line and branch coverage at least 90%, every cover point of the test plan hit | 99.9% of lines (2,940 of 2,944), 99.2% of branches (1,090 of 1,099), 23 of 23 cover points | `make coverage` in `.ci/run`, every case of its list |
-| RTL mutants killed by the named test | 29 of 32 killed, 2 proved equivalent (`verifier.01`, `sched.05`), 1 waived as equivalent (`sched.08`), none open | `make mutants` in `.ci/run`, every row |
+| Line and branch coverage at least 90%, every cover point of the test plan hit | 99.8% of lines (2,965 of 2,971), 99.2% of branches (1,091 of 1,100), 23 of 23 cover points | `make coverage` in `.ci/run` on d0ff360, every case of its list |
+| RTL mutants killed by the named test | 29 of 32 killed, 2 proved equivalent (`verifier.01`, `sched.05`), 1 waived as equivalent (`sched.08`), none open | `make mutants` in `.ci/run` on d0ff360, every row |
 | Snapshot copy within 4,096 cycles | about 180 cycles (2 ports, 256 flows) and 250 cycles (default), worst 2,126 at full load on one flow in the unit test | `make test` (`test_top_rx_snapshot`, `test_stats`) |
 | 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | not met: the whole design misses by -472.2 ps by the timing report and -39.6 ps by the estimate, in the flow scheduler (see Synthesis below) | `make synth`, `make synth-unit` |
 
