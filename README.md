@@ -149,7 +149,8 @@ smallest configuration (`NUM_PORTS` 2, `FLOWS_PER_PORT` 64, `WINDOW` 32)
 synthesizes to 531,228 cells (`make netlist-test`), so the block is laid out
 unit by unit at that configuration, from the same settings and constraints,
 and each unit's ports get the same budget as the top's ports. The scheduler
-is laid out by its parts, and its own module holds only their instances. `make pnr` fails unless every net is routed, the router leaves no DRC
+is laid out by its parts, and its own module holds only their instances.
+`make pnr` fails unless every net is routed, the router leaves no DRC
 violation and no setup or hold slack is negative at either corner.
 `scripts/pnr_report.py` reads the figures from the flow's reports.
 
@@ -194,7 +195,8 @@ The random gap logic (`jtg_sched_gap`) has no register of its own and is
 instantiated in the formation, so it is laid out as part of `jtg_sched_form`,
 between the formation's registers, and has no row. The formation arrays
 (`jtg_sched_fields`) are instantiated in the formation as well, so the
-formation's row includes them, beside a row of their own. The order stage and
+formation's row includes them, beside a row of their own. The run cycle copies
+(`jtg_run_cycle`) are laid out in the units that hold them. The order stage and
 the statistics are past the 40,000 cells of one layout and route clean. A path
 that runs through logic on both sides of a unit boundary is timed in full only
 by synthesis of the top (see the known issues).
