@@ -271,6 +271,15 @@ Every port stamps and records time through its own signed 64-bit corrections. Th
 transmit timestamp is ``T(a) + TX_CORR`` and the receive time is ``T(n) - RX_CORR``,
 modulo 2^64.
 
+``TX_CORR_LO`` and ``TX_CORR_HI`` take effect separately. The transmit timestamp of
+a first beat accepted in cycle ``a`` uses, in each half of ``TX_CORR``, the value of
+the last write to that half whose ``BVALID`` was first asserted in a cycle
+``b <= a - 2``. A write whose ``BVALID`` is first asserted in cycle ``a - 1`` or later
+does not affect that timestamp. When both halves are written, the first with
+``BVALID`` first asserted in cycle ``b1`` and the second in cycle ``b2``, a first beat
+accepted in a cycle ``a`` with ``b1 + 2 <= a <= b2 + 1`` is stamped with the new value
+of the half written first and the old value of the other half.
+
 Programmed-time events
 ~~~~~~~~~~~~~~~~~~~~~~
 
