@@ -874,6 +874,49 @@ compares sit behind the delta read. F1 carries a five-operand carry-save tree
 before a 72-bit carry chain, after RAM read data. These four paths are to be
 checked first in synthesis.
 
+Cell builder
+------------
+
+Transmit stamp
+~~~~~~~~~~~~~~
+
+Bytes 23 to 31 of a first beat are loaded from two registers, ``stamp_epoch_q``
+and ``stamp_time_q``, with no logic between them and the beat. Both are reloaded
+every cycle, so a first beat waiting for ``tready`` follows the time base and the
+CRC-32 covers the value of the cycle in which the beat is accepted. The builder
+keeps its own registered copy of the port's transmit correction (``tx_corr_q``),
+loaded every cycle from the control unit's register, and adds it to the time one
+cycle ahead (``time_ahead_i``, which carries ``T(n + 1)`` in cycle ``n``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Register
+     - Contents for a first beat accepted in cycle ``a``
+   * - ``a - 2``
+     - control ``tx_corr_q``
+     - every ``TX_CORR_LO`` and ``TX_CORR_HI`` write whose ``BVALID`` was first
+       asserted in ``a - 2`` or earlier, because the register is written in the
+       cycle before ``BVALID`` rises
+   * - ``a - 1``
+     - builder ``tx_corr_q``
+     - the control register of ``a - 2``
+   * - ``a``
+     - ``stamp_time_q``, ``stamp_epoch_q``
+     - ``T(a)`` plus the builder's ``tx_corr_q`` of ``a - 1``, and ``E(a)``
+
+A write therefore reaches the stamp two cycles after its ``BVALID`` first rises,
+as the interface specification's time base rule requires. The two halves are
+copied as they stand, so a beat accepted between the writes of a pair is stamped
+with one new and one old half.
+
+The 64-bit add is built as four 16-bit segments. Every segment above the lowest
+forms its sum for a carry in of 0 and of 1, and the carry out of the segment
+below selects one of them. The path from ``time_ahead_i`` is then one 16-bit
+carry chain and three selects, because synthesis builds every add as a ripple
+chain and a longer chain does not fit behind the time base's output delay.
+
 Statistics
 ----------
 
