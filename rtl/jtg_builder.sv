@@ -35,14 +35,15 @@ module jtg_builder
   localparam int unsigned StampLsb = HdrEpochByte * 8;
   localparam int unsigned StampBits = EpochBits + TimeBits;
   localparam int unsigned LenFieldBits = 16;
-  localparam int unsigned TimeHalf = TimeBits / 2;
+  localparam int unsigned StampSegments = 4;
+  localparam int unsigned SegmentBits = TimeBits / StampSegments;
   localparam int unsigned CycleHalf = CycleBits / 2;
   localparam int unsigned DueLimitLead = 3;
   localparam beat_t HeaderFieldMask = header_field_mask();
 
   typedef logic [BeatCountBits-1:0] beat_index_t;
   typedef logic [StampBits-1:0] stamp_t;
-  typedef logic [TimeHalf-1:0] time_half_t;
+  typedef logic [SegmentBits-1:0] segment_t;
   typedef logic [CycleHalf-1:0] cycle_half_t;
 
   // a wide sum kept as its low half, the carry out of it and both upper halves
@@ -52,13 +53,6 @@ module jtg_builder
     cycle_half_t high_carry;
     cycle_half_t low;
   } cycle_split_t;
-
-  typedef struct packed {
-    logic       carry;
-    time_half_t high_plain;
-    time_half_t high_carry;
-    time_half_t low;
-  } time_split_t;
 
   function automatic cycle_t cycle_join(cycle_split_t value);
     return {value.carry ? value.high_carry : value.high_plain, value.low};
@@ -101,107 +95,134 @@ module jtg_builder
     return bytes;
   endfunction
 
-  logic                                               load;
-  logic                                               fill_q;
-  logic                                               launch;
-  logic                                               accept;
-  logic                                               step;
-  logic                                               due_reached_new;
-  logic                                               due_reached_staged;
-  time_split_t                                        stamp_time_q;
-  epoch_t                                             stamp_epoch_q;
-  stamp_t                                             stamp;
-  beat_t                                              presented;
-  cycle_t                                             due_limit_q;
+  logic                                  load;
+  logic                                  fill_q;
+  logic                                  launch;
+  logic                                  accept;
+  logic                                  step;
+  logic                                  due_reached_new;
+  logic                                  due_reached_staged;
+  time_t                                 tx_corr_q;
+  segment_t      [    StampSegments-1:0] stamp_plain_d;
+  segment_t      [    StampSegments-1:0] stamp_plain_q;
+  segment_t      [    StampSegments-1:1] stamp_set_d;
+  segment_t      [    StampSegments-1:1] stamp_set_q;
+  logic          [    StampSegments-1:1] stamp_carry_d;
+  logic          [    StampSegments-1:1] stamp_carry_q;
+  time_t                                 stamp_time;
+  epoch_t                                stamp_epoch_q;
+  stamp_t                                stamp;
+  beat_t                                 presented;
+  cycle_t                                due_limit_q;
 
   // staged slot
-  logic                                               staged_valid_d;
-  logic                                               staged_valid_q;
-  staged_t                                            staged_d;
-  staged_t                                            staged_q;
-  staged_t                                            staged_cell;
-  logic                                               staged_due_ok_d;
-  logic                                               staged_due_ok_q;
-  logic          [HeaderCheckInBits-1:0]              new_header;
-  header_check_t                                      new_check;
+  logic                                  staged_valid_d;
+  logic                                  staged_valid_q;
+  staged_t                               staged_d;
+  staged_t                               staged_q;
+  staged_t                               staged_cell;
+  logic                                  staged_due_ok_d;
+  logic                                  staged_due_ok_q;
+  logic          [HeaderCheckInBits-1:0] new_header;
+  header_check_t                         new_check;
 
   // sending cell
-  logic                                               tx_valid_d;
-  logic                                               tx_valid_q;
-  logic                                               first_d;
-  logic                                               first_q;
-  logic                                               last_d;
-  logic                                               last_q;
-  beat_index_t                                        beat_d;
-  beat_index_t                                        beat_q;
-  beat_index_t                                        beats_d;
-  beat_index_t                                        beats_q;
-  trailer_slot_t                                      slot_d;
-  trailer_slot_t                                      slot_q;
-  logic          [                 15:0]              flow_d;
-  logic          [                 15:0]              flow_q;
-  cycle_t                                             due_d;
-  cycle_t                                             due_q;
-  cell_len_t                                          length_d;
-  cell_len_t                                          length_q;
-  beat_t                                              data_d;
-  beat_t                                              data_q;
-  logic          [         KeepBits-1:0]              keep_d;
-  logic          [         KeepBits-1:0]              keep_q;
-  crc32_t                                             crc_d;
-  crc32_t                                             crc_q;
-  prbs_state_t                                        state_d;
-  prbs_state_t                                        state_q;
-  crc32_t                                             tail_d;
-  crc32_t                                             tail_q;
+  logic                                  tx_valid_d;
+  logic                                  tx_valid_q;
+  logic                                  first_d;
+  logic                                  first_q;
+  logic                                  last_d;
+  logic                                  last_q;
+  beat_index_t                           beat_d;
+  beat_index_t                           beat_q;
+  beat_index_t                           beats_d;
+  beat_index_t                           beats_q;
+  trailer_slot_t                         slot_d;
+  trailer_slot_t                         slot_q;
+  logic          [                 15:0] flow_d;
+  logic          [                 15:0] flow_q;
+  cycle_t                                due_d;
+  cycle_t                                due_q;
+  cell_len_t                             length_d;
+  cell_len_t                             length_q;
+  beat_t                                 data_d;
+  beat_t                                 data_q;
+  logic          [         KeepBits-1:0] keep_d;
+  logic          [         KeepBits-1:0] keep_q;
+  crc32_t                                crc_d;
+  crc32_t                                crc_q;
+  prbs_state_t                           state_d;
+  prbs_state_t                           state_q;
+  crc32_t                                tail_d;
+  crc32_t                                tail_q;
 
   // next beat and trailer
-  beat_t                                              payload_next;
-  prbs_state_t                                        state_next;
-  crc32_t                                             crc_next;
-  crc32_t                                             first_tail;
-  crc32_t        [     TrailerSlots-1:0]              tail_options;
-  crc32_t                                             header_tail;
-  crc32_t        [     TrailerSlots-1:0]              shift_options;
-  crc32_t                                             trailer;
-  beat_t                                              last_beat;
-  logic          [         KeepBits-1:0]              last_keep;
+  beat_t                                 payload_next;
+  prbs_state_t                           state_next;
+  crc32_t                                crc_next;
+  crc32_t                                first_tail;
+  crc32_t        [     TrailerSlots-1:0] tail_options;
+  crc32_t                                header_tail;
+  crc32_t        [     TrailerSlots-1:0] shift_options;
+  crc32_t                                trailer;
+  beat_t                                 last_beat;
+  logic          [         KeepBits-1:0] last_keep;
 
   // scheduler and statistics reports
-  cycle_t                                             slip_now;
-  cycle_split_t                                       slip_q;
-  logic                                               accept_valid_q;
-  logic          [                 15:0]              accept_flow_q;
-  tx_event_t                                          tx_event_q;
-  beat_index_t                                        new_beats;
-  logic          [                  1:0]              plan_launch;
-  beat_index_t   [                  1:0]              present_beats;
-  beat_index_t                                        free_beats_q;
+  cycle_t                                slip_now;
+  cycle_split_t                          slip_q;
+  logic                                  accept_valid_q;
+  logic          [                 15:0] accept_flow_q;
+  tx_event_t                             tx_event_q;
+  beat_index_t                           new_beats;
+  logic          [                  1:0] plan_launch;
+  beat_index_t   [                  1:0] present_beats;
+  beat_index_t                           free_beats_q;
 
   assign accept = tx_valid_q && tx_tready_i;
   assign step   = accept && !last_q;
   assign load   = desc_valid_i && desc_ready_o;
   assign launch = staged_valid_q && staged_due_ok_q && (!tx_valid_q || (last_q && tx_tready_i));
 
-  // stamp of the current cycle
-  // The sum of the next time and the correction is registered in halves, with
-  // the upper half for both carries, and the carry picks one after the flops.
-  // The stamp bytes are the only output bits with logic after a register.
+  // stamp of the next cycle
+  // Each upper 16-bit segment is summed for both carries in and both sums are
+  // registered. The carries into the segments are resolved ahead of the flops
+  // and pick the sums after them. A select ahead of the flops lets synthesis
+  // fold the pair back into one 64-bit ripple chain.
+  always_comb begin
+    logic carry;
+    logic carry_plain;
+    logic carry_set;
+    segment_t time_segment;
+    segment_t corr_segment;
+    {carry, stamp_plain_d[0]} = {1'b0, time_ahead_i.now[SegmentBits-1:0]}
+        + {1'b0, tx_corr_q[SegmentBits-1:0]};
+    for (int unsigned s = 1; s < StampSegments; s++) begin
+      time_segment = time_ahead_i.now[s*SegmentBits+:SegmentBits];
+      corr_segment = tx_corr_q[s*SegmentBits+:SegmentBits];
+      {carry_plain, stamp_plain_d[s]} = {1'b0, time_segment} + {1'b0, corr_segment};
+      {carry_set, stamp_set_d[s]} = {1'b0, time_segment} + {1'b0, corr_segment} + 1'b1;
+      stamp_carry_d[s] = carry;
+      carry = carry ? carry_set : carry_plain;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    {stamp_time_q.carry, stamp_time_q.low} <= {1'b0, time_ahead_i.now[TimeHalf-1:0]}
-        + {1'b0, tx_corr_i[TimeHalf-1:0]};
-    stamp_time_q.high_plain <= time_ahead_i.now[TimeBits-1:TimeHalf]
-        + tx_corr_i[TimeBits-1:TimeHalf];
-    stamp_time_q.high_carry <= time_ahead_i.now[TimeBits-1:TimeHalf]
-        + tx_corr_i[TimeBits-1:TimeHalf] + 1'b1;
+    tx_corr_q     <= tx_corr_i;
+    stamp_plain_q <= stamp_plain_d;
+    stamp_set_q   <= stamp_set_d;
+    stamp_carry_q <= stamp_carry_d;
     stamp_epoch_q <= time_ahead_i.epoch;
   end
 
-  assign stamp = {
-    stamp_time_q.carry ? stamp_time_q.high_carry : stamp_time_q.high_plain,
-    stamp_time_q.low,
-    stamp_epoch_q
-  };
+  always_comb begin
+    stamp_time[SegmentBits-1:0] = stamp_plain_q[0];
+    for (int unsigned s = 1; s < StampSegments; s++) begin
+      stamp_time[s*SegmentBits+:SegmentBits] = stamp_carry_q[s] ? stamp_set_q[s] : stamp_plain_q[s];
+    end
+  end
+
+  assign stamp = {stamp_time, stamp_epoch_q};
 
   always_comb begin
     presented = data_q;
@@ -501,7 +522,7 @@ module jtg_builder
     accept_o.slip = cycle_join(slip_q);
   end
 
-  assign tx_event_o = tx_event_q;
+  assign tx_event_o   = tx_event_q;
   assign free_beats_o = free_beats_q;
 
   // stream rules
@@ -521,7 +542,7 @@ module jtg_builder
   // first beat carries the stamp of its own cycle
   `JTG_ASSERT(StampFollowsTime,
               tx_tvalid_o && first_q |-> tx_tdata_o[StampLsb+:StampBits] == {time_i.now + $past
-              (tx_corr_i), time_i.epoch})
+              (tx_corr_i, 2), time_i.epoch})
   `JTG_ASSERT(TimeAheadInStep, time_ahead_i.cycle == time_i.cycle + 1'b1)
   `JTG_ASSERT(LimitBaseInStep, limit_base == run_cycle + cycle_t'(DueLimitLead))
   `JTG_ASSERT(NotBeforeDue, tx_tvalid_o && first_q && running_i |-> !slip_now[CycleBits-1])
