@@ -39,6 +39,7 @@ MAX_BEATS = 8
 LENGTHS = list(range(64, 257, 4))
 INC = 0x0002_9AAA  # integer part of the reset increment
 DUE_LIMIT_LEAD = 3  # lead of the builder's due limit copy
+TX_CORR_DELAY = 2  # cycles from tx_corr_i to the stamp it enters
 BIT_ERROR_BITS = 11
 
 # packed layouts, most significant field first
@@ -185,6 +186,8 @@ class Bench:
     flows_per_port: int
     tx_corr: int = 0
     rx_corr: int = 0
+    corr_rule: object = None
+    corr_driven: dict = field(default_factory=dict)
     run_base: int = 0  # run cycle of time cycle 0
     cycle: int = 0
     times: dict = field(default_factory=dict)
@@ -292,6 +295,12 @@ class Bench:
             expected_free = beat_count(self.transfers[self.cells_sent].length) - self.beats_sent
         self.free_beats.append((n, dut.free_beats_o.value.to_unsigned(), expected_free))
 
+        # transmit correction
+        if self.corr_rule:
+            value = self.corr_rule(n)
+            dut.tx_corr_i.value = value & MASK64
+            self.corr_driven[n] = value
+
         # time base steps
         if self.step_requests and self.step_requests[0][0] <= n:
             _, value = self.step_requests.popleft()
@@ -381,6 +390,10 @@ class Bench:
             current[1].append((n, data, keep, last))
         return cells
 
+    def stamp_corr(self, cycle):
+        """Correction in the stamp presented in this cycle."""
+        return self.corr_driven.get(cycle - TX_CORR_DELAY, self.tx_corr)
+
     def check_transmit(self):
         cells = self.tx_cells()
         self.dut._log.info("transmit: %d cells, %d beats", len(cells), len(self.accepted))
@@ -392,7 +405,7 @@ class Bench:
         previous_accept = -1
         for index, ((accept_cycle, beats), desc) in enumerate(zip(cells, self.transfers)):
             time = self.times[accept_cycle]
-            stamp = (time.now + self.tx_corr) & MASK64
+            stamp = (time.now + self.stamp_corr(accept_cycle)) & MASK64
             cell = cell_bytes(desc.tag, desc.length, desc.seq, desc.channel, time.epoch, stamp)
             expected = to_beats(cell)
             assert len(beats) == len(expected), (index, desc.length, len(beats))
@@ -414,7 +427,8 @@ class Bench:
                 seen = firsts[wait]
                 wait_time = self.times[wait]
                 header = header_bytes(desc.tag, desc.length, desc.seq, desc.channel,
-                                      wait_time.epoch, wait_time.now + self.tx_corr)
+                                      wait_time.epoch,
+                                      wait_time.now + self.stamp_corr(wait))
                 assert seen == int.from_bytes(header, "little"), (index, wait)
             previous_end = beats[-1][0]
 
@@ -587,6 +601,42 @@ async def test_backpressure_and_epoch_steps(dut):
     steps_seen = {word.epoch for word in bench.times.values()}
     assert len(steps_seen) > 10
     bench.check_receive()
+
+
+@cocotb.test()
+async def test_correction_changes(dut):
+    """A correction that changes while first beats wait, in one half or in both."""
+    rng = random.Random(15)
+    bench = make_bench(dut)
+    bench.tx_corr = 0x10_0000
+    ready = [rng.random() < 0.5 for _ in range(1 << 12)]
+    bench.ready_rule = lambda n: ready[n % len(ready)]
+    bench.forward_rule = forward_unchanged
+    changes = {}
+    value = bench.tx_corr
+    for n in range(20000):
+        if rng.random() < 0.3:
+            kind = rng.randrange(3)
+            if kind == 0:
+                value = (value & ~0xFFFF_FFFF) | rng.getrandbits(32)
+            elif kind == 1:
+                value = (value & 0xFFFF_FFFF) | (rng.getrandbits(32) << 32)
+            else:
+                value = rng.getrandbits(64)
+        changes[n] = signed64(value)
+    bench.corr_rule = lambda n: changes.get(n, value)
+    await bench.start()
+    for index in range(150):
+        bench.descriptors.append(Descriptor(
+            flow=index, tag=own_tag(bench, rng), length=rng.choice(LENGTHS),
+            seq=rng.getrandbits(32), channel=rng.randrange(8), due_lead=rng.choice([0, 1, 3])))
+    await bench.run_until_idle()
+    bench.check_transmit()
+
+    # enough first beats that a correction one cycle later would stamp otherwise
+    seen = {n for n, _ in bench.presented_first}
+    assert sum(bench.corr_driven.get(n - 1) != bench.corr_driven.get(n - 2)
+               for n in seen if n - 2 in bench.corr_driven) > 20
 
 
 @cocotb.test()
