@@ -880,19 +880,19 @@ Cell builder
 Transmit stamp
 ~~~~~~~~~~~~~~
 
-The epoch and time of a first beat (bytes 23 to 31) come from two registers,
-``stamp_epoch_q`` and ``stamp_time_q``. A select on the ``tdata`` output replaces
-those bytes of the beat register with the two registers while the first beat is
-presented, and passes the beat register on every other beat. The running CRC-32
-takes the beat after this select. Both stamp registers are reloaded every cycle, so
-a first beat waiting for ``tready`` follows the time base and the CRC-32 covers
-the value of the cycle in which the beat is accepted. The builder keeps its own
-registered copy of the port's transmit correction (``tx_corr_q``), loaded every
-cycle from the control unit's register, and adds it to the time one cycle ahead.
-``time_ahead_i`` carries ``T(n + 1)`` and ``E(n + 1)`` in cycle ``n``, straight
-from the time base's look-ahead registers. The three registers hold data that is
-reloaded every cycle and have no reset, because no first beat is presented in
-the first two cycles after reset.
+The epoch and time of a first beat (bytes 23 to 31) come from the stamp
+registers. A select on the ``tdata`` output replaces those bytes of the beat
+register with the stamp while the first beat is presented, and passes the beat
+register on every other beat. The running CRC-32 takes the beat after this
+select. The stamp registers are reloaded every cycle, so a first beat waiting for
+``tready`` follows the time base and the CRC-32 covers the value of the cycle in
+which the beat is accepted. The builder keeps its own registered copy of the
+port's transmit correction (``tx_corr_q``), loaded every cycle from the control
+unit's register, and adds it to the time one cycle ahead. ``time_ahead_i``
+carries ``T(n + 1)`` and ``E(n + 1)`` in cycle ``n``, straight from the time
+base's look-ahead registers. The correction copy and the stamp registers hold
+data that is reloaded every cycle and have no reset, because no first beat is
+presented in the first two cycles after reset.
 
 .. list-table::
    :header-rows: 1
@@ -909,9 +909,10 @@ the first two cycles after reset.
      - builder ``tx_corr_q``
      - the control register of ``a - 2``
    * - ``a``
-     - ``stamp_time_q``, ``stamp_epoch_q``
-     - ``T(a)`` plus the builder's ``tx_corr_q`` of ``a - 1``, and ``E(a)``,
-       both from ``time_ahead_i`` of ``a - 1``
+     - stamp registers (``stamp_plain_q``, ``stamp_set_q``, ``stamp_carry_q``,
+       ``stamp_epoch_q``)
+     - ``T(a)`` plus the builder's ``tx_corr_q`` of ``a - 1`` once the segments
+       are selected, and ``E(a)``, both from ``time_ahead_i`` of ``a - 1``
 
 A write therefore reaches the stamp two cycles after its ``BVALID`` first rises,
 as the interface specification's time base rule requires. The two halves are
@@ -919,10 +920,16 @@ copied as they stand, so a beat accepted between the writes of a pair is stamped
 with one new and one old half.
 
 The 64-bit add is built as four 16-bit segments. Every segment above the lowest
-forms its sum for a carry in of 0 and of 1, and the carry out of the segment
-below selects one of them. The path from the time base's registers is then one
-16-bit carry chain and three selects, because synthesis builds every add as a
-ripple chain and a longer chain does not fit behind the time base's output delay.
+is summed for a carry in of 0 and of 1, and both sums are registered
+(``stamp_plain_q``, ``stamp_set_q``). The carry into each segment is resolved
+from the carry outs of the segments below and registered (``stamp_carry_q``),
+and it selects one of the two sums after the registers. The path from the time
+base's registers is then one 16-bit carry chain and three selects, and the
+stamp's only logic after the registers is one select, ahead of the ``tdata``
+select. The sums are picked after the registers because synthesis builds every
+add as a ripple chain and folds a sum pair that is selected ahead of the
+registers back into one 64-bit chain, which does not fit behind the time base's
+output delay.
 
 Statistics
 ----------
