@@ -244,7 +244,8 @@ parameter range below names the other sets. ``test_top_rx_classes`` sends
        and over the forming of a replacement, crowded wheel queues, late
        queues of one cell, dues two cycles apart, stops swept across a choice
        and across a drop, a channel emptied by a credit return while another
-       cell of it falls due
+       cell of it falls due, entry writes of random gap flows swept over their
+       choices after an apply that widens the spread
      - ``test_no_choice_in_the_cycle_after_a_drop``,
        ``test_enable_placed_after_choice_or_drop``,
        ``test_write_in_the_choice_cycle_comes_first``,
@@ -359,6 +360,15 @@ so the test holds for any scheduler that keeps the rule.
        followed by a run with the same entries. The block is otherwise idle,
        and in a second set of seven runs a gap 3.0 flow of the same port is due
        with the victim, so the drop takes its choice.
+   * - ``WritesAcrossASpreadApply``
+     - Random gap flows of 64-byte cells with ``A`` of 2.0 cycles, so a flow
+       can be chosen every other cycle, one alone on port 0 and two of the same
+       profile on port 1, which is overloaded and chooses them in turn. Each of sixteen runs widens ``B`` from 1.0 to 3.0 by a shadow write
+       and an apply in run cycle 100 or 101, and then rewrites the lone flow and
+       one flow of port 1, kept enabled, with a new seed in the first eight runs
+       and another random profile in the last eight. The issue cycle of the
+       writes moves by one from run to run over eight cycles, and the traffic
+       before them is the same in every run of a set.
 
 The test counts the choices of the model's log that meet each hazard, and
 requires a least number of each: a choice from a wheel queue that offers three
@@ -375,6 +385,14 @@ each of the first three choices after a return, by the model's choices.
 three after the model's drop in both sets. In the run after a stop, the rewritten
 flow must send exactly one first cell, whose sequence is the new initial sequence,
 or the next one when its replacement was sent before the stop.
+
+``WritesAcrossASpreadApply`` requires, in each set, a write on port 0 performed
+in the cycle of a choice of its flow and writes one, two and three cycles after
+one. On port 1 the other flow's cell is placed in every cycle in which the
+written flow is chosen, which holds the write off by a cycle. There it requires
+writes one, two and three cycles after a choice of the written flow and two
+writes in a choice cycle of the other flow. Every cell formed before the apply
+must have a gap below 3.0 cycles, and some formed after it a wider one.
 
 Every flow write is given to the model by the cycle in which its ``TBL_CMD``
 write is accepted, and the model finds the cycle ``w`` in which it is performed

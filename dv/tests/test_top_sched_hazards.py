@@ -2,7 +2,9 @@ import pyuvm
 
 from dv.env.jtg_env import JtgTest
 from dv.model.cell import decode_header
-from dv.model.emission import CHOICE_LEAD, CREDIT_RETURN_DELAY, FlowConfig, KIND_ON_OFF, Profile, cycles
+from dv.model.emission import (
+    CHOICE_LEAD, CREDIT_RETURN_DELAY, FlowConfig, KIND_ON_OFF, KIND_RANDOM, Profile, cycles,
+)
 from dv.model.fabric import FabricSettings
 
 PARAMETER_SETS = [dict(NUM_PORTS=2, FLOWS_PER_PORT=64, WINDOW=32)]
@@ -683,3 +685,125 @@ class StopsAroundADrop(HazardTest):
         for text in self.first_differences():
             board.notes.append(f"first difference: {text}")
         await self.check_run(flows, full=[self.VICTIM, self.BUSY], rewritten=[self.VICTIM])
+
+
+@pyuvm.test()
+class WritesAcrossASpreadApply(HazardTest):
+    """Random gap flows at gap 2.0 plus a spread, an apply that widens the spread in mid-run, and entry
+    writes swept over eight consecutive issue cycles.
+
+    Port 0 carries one flow and port 1 two flows of the same profile, so port 1 is overloaded and
+    chooses its two flows in turn. Every run starts from the narrow spread, and the apply in run cycle
+    100 or 101 widens it. Each run writes the lone flow of port 0 and one flow of port 1 once, keeping
+    them enabled, with the same profile and a new seed in the first eight runs and another random
+    profile in the last eight, the issue cycle moving by one from run to run. The traffic before the
+    writes is the same in every run of a set.
+    """
+
+    CYCLE_LIMIT = 70_000
+    SEED = 29
+    NARROW = Profile(kind=KIND_RANDOM, length=64, a=cycles(2), b=cycles(1))
+    WIDE = Profile(kind=KIND_RANDOM, length=64, a=cycles(2), b=cycles(3))
+    OTHER = Profile(kind=KIND_RANDOM, length=64, a=cycles(2.5), b=cycles(2))
+    SWEEP = range(8)
+    VARIANTS = ("same", "other")
+    APPLY_AT = (100, 101)
+    # issue cycles of the two writes and the stop, in run cycles
+    WRITE_AT = (170, 270)
+    STOP_AT = 370
+
+    def entries(self):
+        side = self.env.flows_per_port
+        return {
+            4: FlowConfig(enable=True, tag=4, channel=0, profile=0, start_offset=30, seed=0x1357_9BDF),
+            side + 4: FlowConfig(enable=True, tag=side + 4, channel=1, profile=0, start_offset=30, seed=0x2468_ACE0),
+            side + 5: FlowConfig(enable=True, tag=side + 5, channel=2, profile=0, start_offset=31, seed=0xDEAD_BEEF),
+        }
+
+    def rewrite(self, entry, variant, number):
+        return FlowConfig(enable=True, tag=entry.tag, channel=entry.channel, profile=0 if variant == "same" else 1,
+                          start_offset=entry.start_offset, seed=entry.seed ^ (0x9E37_79B9 + number),
+                          initial_seq=10_000 * number + 5000)
+
+    async def arm_apply(self, run_cycle):
+        time = self.env.timebase.time(self.n0 + run_cycle)
+        await self.regs.write64("APPLY_TIME_LO", time)
+        bvalid = await self.regs.control("ARM_APPLY")
+        fire = self.env.timebase.fire_cycle(bvalid, time)
+        self.model.schedule_apply(fire)
+        return fire
+
+    async def scenario(self):
+        side = self.env.flows_per_port
+        flows = self.entries()
+        victims = (4, side + 4)
+        await self.program([self.NARROW, self.OTHER], flows, credit=64)
+        board = self.scoreboard
+        runs = []
+        number = 0
+        for variant_index, variant in enumerate(self.VARIANTS):
+            for offset in self.SWEEP:
+                if number:
+                    for flow in victims:
+                        entry = self.entries()[flow]
+                        entry.initial_seq = 10_000 * number
+                        await self.timed_flow_write(flow, entry)
+                        flows[flow] = entry
+                    await self.write_profile(0, self.NARROW)
+                    await self.apply_profiles()
+                await self.write_profile(0, self.WIDE)
+                self.n0 = await self.start_run(lead=150)
+                apply = await self.arm_apply(self.APPLY_AT[variant_index])
+                writes = []
+                for flow, at in zip(victims, self.WRITE_AT):
+                    entry = self.rewrite(flows[flow], variant, number)
+                    issued, accepted, idle = await self.timed_flow_write(flow, entry, at=self.n0 + at + offset)
+                    writes.append((flow, accepted, idle))
+                    flows[flow] = entry
+                fire = await self.stop_run(self.n0 + self.STOP_AT)
+                await self.bench.wait_cycle(fire + 1)
+                await self.regs.wait_status_clear("RUNNING", limit=side + 2000)
+                runs.append(dict(variant=variant, offset=offset, n0=self.n0, apply=apply, writes=writes))
+                number += 1
+        await self.drain()
+        self.replay()
+
+        # where each write fell against the last choice of its flow, and the spread on both sides of the apply
+        partner = side + 5
+        met = {(variant, port): set() for variant in self.VARIANTS for port in range(2)}
+        at_partner = {variant: 0 for variant in self.VARIANTS}
+        for run in runs:
+            n0 = run["n0"]
+            before = [cell.gap for cell in self.model.sent if cell.flow == 4 and cell.origin == n0
+                      and cell.formed + n0 <= run["apply"]]
+            after = [cell.gap for cell in self.model.sent if cell.flow == 4 and cell.origin == n0
+                     and cell.formed + n0 > run["apply"]]
+            board.expect(len(before) >= 20 and max(before) < cycles(3),
+                         f"run from {n0}: {len(before)} cells before the apply, widest gap {max(before, default=0)}")
+            board.expect(len(after) >= 20 and max(after) >= cycles(3),
+                         f"run from {n0}: {len(after)} cells after the apply, widest gap {max(after, default=0)}")
+            for flow, accepted, idle in run["writes"]:
+                performed = self.model.write_cycle(accepted, flow)
+                board.expect(performed is not None and performed <= idle,
+                             f"flow {flow}: model performs the write accepted in {accepted} in {performed},"
+                             f" TBL_CMD found idle in {idle}")
+                if performed is None:
+                    continue
+                choices = [record.cycle for record in self.model.choices
+                           if record.cell.flow == flow and record.cycle <= performed]
+                if choices:
+                    met[(run["variant"], flow // side)].add(performed - max(choices))
+                if any(record.cycle == performed and record.cell.flow == partner for record in self.model.choices):
+                    at_partner[run["variant"]] += 1
+        board.notes.append(f"writes performed (variant, port): cycles after the last choice of the flow {met},"
+                           f" in a choice of the partner {at_partner}")
+        board.notes.append(f"model drops in run cycles {[cycle - cell.origin for cycle, cell in self.model.dropped]}")
+        # on port 1 the partner's cell is placed in every choice cycle of the victim, which holds the write off
+        for (variant, port), found in met.items():
+            wanted = {0, 1, 2, 3} if port == 0 else {1, 2, 3}
+            board.expect(wanted <= found, f"{variant}, port {port}: writes met the last choice at {sorted(found)}")
+        for variant, count in at_partner.items():
+            board.expect(count >= 2, f"{variant}: {count} writes performed in a choice of the partner")
+        for text in self.first_differences():
+            board.notes.append(f"first difference: {text}")
+        await self.check_run(flows, full=list(flows), rewritten=list(victims))
