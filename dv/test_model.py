@@ -20,7 +20,7 @@ from dv.model.receive import (
     Analyzer, Arrival, Framer, IN_ORDER, REORDERED, DUPLICATE as CLASS_DUPLICATE, BEYOND,
     RX_IN_ORDER, RX_CELLS, HEADER_ERROR, FRAMING_ERROR, CRC_ERROR, STALE_EPOCH, MISDELIVERED,
 )
-from dv.model.timebase import TimeBase, RESET_INC
+from dv.model.timebase import Correction, TimeBase, RESET_INC, correction_at
 from dv.env.regmap import HEADER, RegisterMap, parse_header_text
 
 
@@ -128,6 +128,30 @@ def test_time_inc_change():
     # INC(n) changes for n >= 14
     assert timebase.accumulator(14) == 14 * RESET_INC
     assert timebase.accumulator(16) == 14 * RESET_INC + 2 * (1 << 32)
+
+
+def test_tx_correction_halves_take_effect_two_cycles_after_bvalid():
+    old = (-(8 << 32) + 0x1234) & 0xFFFF_FFFF_FFFF_FFFF
+    correction = Correction(old)
+    assert correction.at(0) == old and correction_at(correction, 50) == old
+    assert correction_at(-5, 50) == -5
+
+    # low half alone
+    correction.write(0, 100, 0xAAAA_0000)
+    assert correction.at(101) == old
+    assert correction.at(102) == (old & ~0xFFFF_FFFF) | 0xAAAA_0000
+
+    # high half alone
+    correction.write(1, 200, 0xFFFF_FFF6)
+    assert correction.at(201) >> 32 == old >> 32
+    assert correction.at(202) == (0xFFFF_FFF6 << 32) | 0xAAAA_0000
+
+    # a pair, low first: one new and one old half from b1 + 2 to b2 + 1
+    correction.write(0, 300, 0x5555_0000)
+    correction.write(1, 304, 0xFFFF_FFF9)
+    assert correction.at(301) == (0xFFFF_FFF6 << 32) | 0xAAAA_0000
+    assert [correction.at(cycle) for cycle in range(302, 306)] == [(0xFFFF_FFF6 << 32) | 0x5555_0000] * 4
+    assert correction.at(306) == (0xFFFF_FFF9 << 32) | 0x5555_0000
 
 
 def test_event_fire_cycle():

@@ -8,7 +8,7 @@ from dv.model.cell import decode_header
 from dv.model.emission import Emitter, FlowConfig, NUM_CHANNELS, Profile, TABLE_WRITE_DELAY
 from dv.model.fabric import Fabric, FabricSettings
 from dv.model.receive import Analyzer, HIST_BINS, NUM_PORT_COUNTERS
-from dv.model.timebase import TimeBase
+from dv.model.timebase import Correction, TimeBase
 
 from .bench import CLOCK_NS, Bench, CycleWatchdog, INIT_CYCLES, value_of
 from .registers import Registers
@@ -64,7 +64,7 @@ class JtgEnv(uvm_env):
         self.emitter = Emitter(self.num_ports, self.flows_per_port)
         self.emitter.tready = lambda port, cycle: (self.bench.tready_trace.get(cycle, 0) >> port) & 1
         self.analyzer = Analyzer(self.num_ports, self.flows_per_port, self.window, self.timebase)
-        self.tx_corr = [0] * self.num_ports
+        self.tx_corr = [Correction() for _ in range(self.num_ports)]
         self.sent_flows = set()
 
     def renew(self):
@@ -224,8 +224,17 @@ class JtgTest(uvm_test):
         self.model.starve_timeout[port][channel] = value
 
     async def set_tx_corr(self, port: int, value: int):
-        await self.regs.write64("TX_CORR_LO", value & ((1 << 64) - 1), port=port)
-        self.env.tx_corr[port] = value
+        """Both halves, low first. Returns the BVALID cycles of the two writes."""
+        value &= (1 << 64) - 1
+        low = await self.write_tx_corr(port, 0, value)
+        high = await self.write_tx_corr(port, 1, value >> 32)
+        return low, high
+
+    async def write_tx_corr(self, port: int, half: int, word: int):
+        """One half of TX_CORR, given to the model by the cycle in which BVALID is first asserted."""
+        bvalid = await self.regs.write("TX_CORR_HI" if half else "TX_CORR_LO", word & 0xFFFF_FFFF, port=port)
+        self.env.tx_corr[port].write(half, bvalid, word)
+        return bvalid
 
     async def set_rx_corr(self, port: int, value: int):
         await self.regs.write64("RX_CORR_LO", value & ((1 << 64) - 1), port=port)

@@ -2,6 +2,7 @@ from pyuvm import uvm_component
 
 from dv.model.cell import decode_header, encode_cell
 from dv.model.receive import FlowStats, HIST_BINS
+from dv.model.timebase import correction_at
 
 MASK64 = (1 << 64) - 1
 PORT_COUNTER_NAMES = [
@@ -46,7 +47,7 @@ class Scoreboard(uvm_component):
                     continue
                 if record["cycles"] != cell.beat_accepts:
                     self.error(f"{where}: beats accepted in {record['cycles']}, model {cell.beat_accepts}")
-                stamp = (timebase.time(cell.first_accept) + tx_corr[port]) & MASK64
+                stamp = (timebase.time(cell.first_accept) + correction_at(tx_corr[port], cell.first_accept)) & MASK64
                 want = encode_cell(cell.tag, cell.length, cell.seq, cell.channel, timebase.epoch(cell.first_accept), stamp)
                 if record["data"] != want:
                     self.error(f"{where}: cell bytes differ: {self.describe_difference(record['data'], want)}")
@@ -54,7 +55,7 @@ class Scoreboard(uvm_component):
             for cycle, tdata in first_beats[port]:
                 epoch = (tdata >> 184) & 0xFF
                 stamp = tdata >> 192
-                want_stamp = (timebase.time(cycle) + tx_corr[port]) & MASK64
+                want_stamp = (timebase.time(cycle) + correction_at(tx_corr[port], cycle)) & MASK64
                 if epoch != timebase.epoch(cycle) or stamp != want_stamp:
                     self.error(f"port {port} cycle {cycle}: first beat carries epoch {epoch} time {stamp:#x},"
                                f" model {timebase.epoch(cycle)} {want_stamp:#x}")

@@ -6,6 +6,8 @@ RESET_INC = 0x0002_9AAA_AAAA_AAAB
 INC_DELAY = 4
 STEP_DELAY = 4
 EVENT_DELAY = 2
+CORRECTION_DELAY = 2
+MASK32 = 0xFFFF_FFFF
 
 
 def to_signed64(value: int) -> int:
@@ -87,3 +89,35 @@ class TimeBase:
                     return cycle + needed
             cycle = segment_end
         raise ValueError("event never fires")
+
+
+class Correction:
+    """A port's transmit correction, whose halves are written apart.
+
+    A write of one half whose BVALID is first asserted in cycle b counts for the stamp of a first
+    beat in cycle b + CORRECTION_DELAY and later.
+    """
+
+    def __init__(self, value: int = 0):
+        value &= MASK64
+        self.halves = ([(None, value & MASK32)], [(None, value >> 32)])
+
+    def write(self, half: int, bvalid_cycle: int, word: int) -> None:
+        """A write of the low (0) or high (1) half."""
+        self.halves[half].append((bvalid_cycle, word & MASK32))
+
+    def half_at(self, half: int, cycle: int) -> int:
+        word = self.halves[half][0][1]
+        for written, value in self.halves[half][1:]:
+            if written + CORRECTION_DELAY <= cycle:
+                word = value
+        return word
+
+    def at(self, cycle: int) -> int:
+        """The correction, modulo 2^64, that stamps a first beat in cycle."""
+        return self.half_at(0, cycle) | (self.half_at(1, cycle) << 32)
+
+
+def correction_at(correction, cycle: int) -> int:
+    """A correction given as a number or as a written Correction, in cycle."""
+    return correction.at(cycle) if isinstance(correction, Correction) else correction
