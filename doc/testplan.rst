@@ -88,6 +88,9 @@ Checks made in every traffic test
 * Every first-beat accept cycle and every beat accept cycle equals the model.
 * Every transmitted cell equals the encoding of the model's cell, with the
   time stamp ``T(a) + TX_CORR`` and the epoch ``E(a)`` of its accept cycle.
+  The model keeps each half of ``TX_CORR`` by the cycle in which ``BVALID`` of
+  its write was first asserted, and takes a write into the stamp two cycles
+  later.
 * While a first beat waits for ``tready``, epoch and time stamp follow the time
   base every cycle and no other bit changes. ``tvalid`` never falls before a
   beat is accepted.
@@ -202,6 +205,10 @@ parameter range below names the other sets. ``test_top_rx_classes`` sends
      - ``test_latency_epoch_correction``, ``test_unapplied_steps_count_zero``,
        ``test_stale_epoch_and_clamp``, ``test_histogram_bins``
      - ``test_top_latency``, ``test_top_time_steps``
+   * - ``TX_CORR_LO``, ``TX_CORR_HI`` and both written during traffic, the
+       first cell stamped with each new half
+     - ``test_tx_correction_halves_take_effect_two_cycles_after_bvalid``
+     - ``test_top_latency``
    * - Steps applied while a first beat waits on ``tready``, cells held across
        three steps (corrected) and four (stale)
      -
@@ -631,6 +638,24 @@ Corner cases
        latency minimum, maximum and sum, the histograms and ``STALE_EPOCH`` must
        equal the model. A port 0 flow runs through both phases, and at least
        three of its cells are held across the step.
+   * - A ``TX_CORR`` write that meets a first beat
+     - ``CorrectionWrittenDuringTraffic`` of ``test_top_latency`` writes the
+       correction of port 0 while a gap 2.0 flow of 64-byte cells presents a
+       first beat in every other cycle with ``tready`` high. The low half alone,
+       the high half alone and both halves, low first, are each written eight
+       times, with the issue cycle moving by one from write to write. For each
+       half written, the last cell stamped with the old half and the first with
+       the new one must be those the time base rule names, and the model must
+       show that the first new cell was accepted two cycles after ``BVALID`` in
+       some writes and three in others of each kind, so a write whose
+       ``BVALID`` rises one cycle before a first beat is seen to miss it. Every
+       value keeps the correction negative, so each latency carries the
+       correction of its cell. The flow's latency minimum, maximum and sum must
+       equal those computed from the model's stamps, and the histogram the
+       model's. Port 1 sends under ``tready`` stalls, and its low half is then
+       written twelve times with ``BVALID`` at the start of a stall. At least
+       two of these changes must fall while a first beat waits, whose stamp is
+       compared with the model in every cycle.
    * - A whole port's flows due in one slot while their channel has no credit
      - In ``test_top_credits`` 32 flows on channel 2 fall due in the same cycle
        with four credits, and again while every return is held back. In

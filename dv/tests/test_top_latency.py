@@ -1,3 +1,5 @@
+import random
+
 import numpy as np
 import pyuvm
 
@@ -6,7 +8,9 @@ from dv.env.rx_support import CYCLE_UNITS, Injector, check_errors
 from dv.model import fabric as fab
 from dv.model.emission import FlowConfig, KIND_RANDOM, Profile, cycles
 from dv.model.fabric import FabricSettings
-from dv.model.receive import STALE_DISTANCE, STALE_EPOCH
+from dv.model.cell import decode_header
+from dv.model.receive import LATENCY_MAX, STALE_DISTANCE, STALE_EPOCH
+from dv.model.timebase import CORRECTION_DELAY
 
 PARAMETER_SETS = [dict(NUM_PORTS=2, FLOWS_PER_PORT=256, WINDOW=64)]
 TIMEOUT_S = 600
@@ -190,3 +194,160 @@ class LatencyBeforeAnyStep(JtgTest):
         await self.check_histograms()
         await self.check_credit_counts(exact=True)
         await check_errors(self)
+
+
+MASK32 = 0xFFFF_FFFF
+MASK64 = (1 << 64) - 1
+
+
+@pyuvm.test()
+class CorrectionWrittenDuringTraffic(JtgTest):
+    """TX_CORR of port 0 written while its flow sends a first beat every other cycle.
+
+    The low half alone, the high half alone and both halves, low first, are written eight times
+    each, the issue cycle moving by one from write to write, so a write's BVALID falls two and
+    three cycles before the first beat that must carry it. Every value keeps the correction
+    negative, so every latency stays within 0 to 2^40 - 1 and shows the correction of its cell.
+    Port 1 sends under tready stalls, and its low half is written after the sweep so that the
+    change falls while a first beat waits.
+    """
+
+    CYCLE_LIMIT = 20_000
+    FABRIC = FabricSettings(delay=10, jitter=4, credit_delay=5)
+    SEED = 31
+    INITIAL = -(8 << 32) + 0x1234
+    MODES = ("low", "high", "pair")
+    SWEEP = range(8)
+    SPACING = 40
+    FIRST_WRITE = 200
+    STALLED_WRITES = 12
+
+    async def scenario(self):
+        await self.wait_init()
+        await self.set_tx_corr(0, self.INITIAL)
+        await self.set_rx_corr(0, 321)
+        await self.set_tx_corr(1, -777_777)
+        await self.set_rx_corr(1, 45)
+        await self.set_histogram(0, 0, 30)
+        await self.set_histogram(1, 0, 20)
+        await self.write_profile(0, Profile(length=64, a=cycles(2)))
+        await self.write_profile(1, Profile(length=96, a=cycles(3.5)))
+        await self.apply_profiles()
+        side = self.env.flows_per_port
+        flows = {
+            0: FlowConfig(enable=True, tag=0, channel=0, profile=0, start_offset=10),
+            side: FlowConfig(enable=True, tag=side + 1, channel=2, profile=1, start_offset=12),
+        }
+        await self.setup_flows(flows, credit=64)
+        self.bench.tready_pattern[1] = stall_pattern(300)
+
+        n0 = await self.start_run()
+        generator = random.Random(self.SEED)
+        words = [self.INITIAL & MASK32, (self.INITIAL >> 32) & MASK32]
+        writes = []
+        start = n0 + self.FIRST_WRITE
+        for number, (mode, offset) in enumerate((mode, offset) for mode in self.MODES for offset in self.SWEEP):
+            await self.bench.wait_cycle(start + self.SPACING * number + offset)
+            halves = {"low": [0], "high": [1], "pair": [0, 1]}[mode]
+            done = []
+            for half in halves:
+                old = words[half]
+                if half:
+                    word = 0xFFFF_FFF8 + (old - 0xFFFF_FFF8 + 1 + generator.randrange(3)) % 4
+                else:
+                    word = generator.getrandbits(32)
+                issued = self.cycle
+                bvalid = await self.write_tx_corr(0, half, word)
+                lag = bvalid - issued
+                words[half] = word
+                done.append((half, bvalid, old, word))
+            writes.append((mode, offset, done))
+
+        # port 1: the low half written so that its BVALID falls at the start of a tready stall
+        stalled = []
+        ready = self.bench.tready_pattern[1]
+        for _ in range(self.STALLED_WRITES):
+            start = self.cycle + lag + 10
+            while ready(start) or not ready(start - 1) or ready(start + 1) or ready(start + 2):
+                start += 1
+            await self.bench.wait_cycle(start - lag)
+            stalled.append(await self.write_tx_corr(1, 0, 0x8000_0000 | generator.getrandbits(31)))
+        await self.bench.wait_cycles(200)
+        await self.drain(stop_at=self.cycle + 40)
+        self.replay()
+        self.check_transmit()
+        self.check_boundaries(writes)
+        accepted = {record["first"] for record in self.bench.tx.cells[1]}
+        waiting = {cycle for cycle, _ in self.bench.tx.first_beats[1] if cycle not in accepted}
+        across = [bvalid for bvalid in stalled if {bvalid + 1, bvalid + 2} <= waiting]
+        self.scoreboard.notes.append(f"port 1: writes with BVALID in {stalled}, a first beat waiting across the"
+                                     f" change in {across}")
+        self.scoreboard.expect(len(across) >= 2, f"port 1: only {len(across)} writes met a waiting first beat")
+        await self.check_flows(flows)
+        await self.check_latency(0, flows[0])
+        await self.check_ports()
+        await self.check_histograms()
+        await self.check_credit_counts(exact=True)
+
+    def observed_corrections(self, port):
+        """First-beat accept cycle and the correction its stamp carries, for every cell of the port."""
+        found = []
+        for record in self.bench.tx.cells[port]:
+            stamp = decode_header(record["data"]).timestamp
+            found.append((record["first"], (stamp - self.env.timebase.time(record["first"])) & MASK64))
+        return found
+
+    def check_boundaries(self, writes):
+        """For each half written, the last cell with the old half and the first with the new one."""
+        board = self.scoreboard
+        cells = self.observed_corrections(0)
+        accepts = [cycle for cycle, _ in cells]
+        met = {mode: set() for mode in self.MODES}
+        for mode, offset, done in writes:
+            for half, bvalid, old, word in done:
+                where = f"{mode} write, offset {offset}, TX_CORR_{'HI' if half else 'LO'} = {word:#010x}" \
+                        f" with BVALID in {bvalid}"
+                first_new = min((cycle for cycle in accepts if cycle >= bvalid + CORRECTION_DELAY), default=None)
+                last_old = max((cycle for cycle in accepts if cycle < bvalid + CORRECTION_DELAY), default=None)
+                if first_new is None or last_old is None:
+                    board.error(f"{where}: no first beat on both sides")
+                    continue
+                met[mode].add(first_new - bvalid)
+                window = [(cycle, (value >> (32 * half)) & MASK32) for cycle, value in cells
+                          if last_old - 8 <= cycle <= first_new + 8]
+                seen_new = min((cycle for cycle, value in window if value == word and cycle > last_old - 8),
+                               default=None)
+                board.notes.append(f"{where}: first new half in {seen_new}, wanted {first_new}")
+                if dict(window).get(last_old) != old or seen_new != first_new:
+                    board.error(f"{where}: first cell with the new half accepted in {seen_new}, wanted {first_new}"
+                                f" (last old in {last_old}); half by accept cycle"
+                                f" {[(cycle, hex(value)) for cycle, value in window]}")
+        board.notes.append(f"first new stamp this many cycles after BVALID, by mode {met}")
+        for mode, found in met.items():
+            wanted = {CORRECTION_DELAY, CORRECTION_DELAY + 1}
+            board.expect(wanted <= found, f"{mode}: first new stamp {sorted(found)} cycles after BVALID,"
+                                          f" {sorted(wanted)} wanted")
+
+    async def check_latency(self, flow, config):
+        """Latency minimum, maximum and sum that the receiver reports, from the model's stamps."""
+        env = self.env
+        timebase = env.timebase
+        stamps = {(cell.tag, cell.seq): (timebase.time(cell.first_accept)
+                                         + env.tx_corr[cell.port].at(cell.first_accept)) & MASK64
+                  for cell in self.model.sent}
+        latencies = []
+        for verdict in env.analyzer.verdicts:
+            if verdict.flow != config.tag or verdict.latency is None:
+                continue
+            received = (timebase.time(verdict.cycle) - env.analyzer.rx_corr[verdict.port]) & MASK64
+            latency = (received - stamps[(config.tag, verdict.seq)]) & MASK64
+            latency = latency - (1 << 64) if latency >> 63 else latency
+            latencies.append(min(max(latency, 0), LATENCY_MAX))
+        words = await self.regs.table_read("STATS_LIVE", config.tag)
+        got = (words[10] | (words[11] & 0xFF) << 32, words[12] | (words[13] & 0xFF) << 32,
+               words[14] | words[15] << 32)
+        want = (min(latencies), max(latencies), sum(latencies) & MASK64) if latencies else None
+        self.scoreboard.notes.append(f"flow {flow}: {len(latencies)} latencies, minimum, maximum, sum read {got},"
+                                     f" from the model's stamps {want}")
+        self.scoreboard.expect(got == want, f"flow {flow}: latency minimum, maximum, sum read {got},"
+                                            f" from the model's stamps {want}")
