@@ -88,6 +88,9 @@ Checks made in every traffic test
 * Every first-beat accept cycle and every beat accept cycle equals the model.
 * Every transmitted cell equals the encoding of the model's cell, with the
   time stamp ``T(a) + TX_CORR`` and the epoch ``E(a)`` of its accept cycle.
+  The model keeps each half of ``TX_CORR`` by the cycle in which ``BVALID`` of
+  its write was first asserted, and takes a write into the stamp two cycles
+  later.
 * While a first beat waits for ``tready``, epoch and time stamp follow the time
   base every cycle and no other bit changes. ``tvalid`` never falls before a
   beat is accepted.
@@ -202,6 +205,10 @@ parameter range below names the other sets. ``test_top_rx_classes`` sends
      - ``test_latency_epoch_correction``, ``test_unapplied_steps_count_zero``,
        ``test_stale_epoch_and_clamp``, ``test_histogram_bins``
      - ``test_top_latency``, ``test_top_time_steps``
+   * - ``TX_CORR_LO``, ``TX_CORR_HI`` and both written during traffic, the
+       first cell stamped with each new half
+     - ``test_tx_correction_halves_take_effect_two_cycles_after_bvalid``
+     - ``test_top_latency``
    * - Steps applied while a first beat waits on ``tready``, cells held across
        three steps (corrected) and four (stale)
      -
@@ -244,7 +251,8 @@ parameter range below names the other sets. ``test_top_rx_classes`` sends
        and over the forming of a replacement, crowded wheel queues, late
        queues of one cell, dues two cycles apart, stops swept across a choice
        and across a drop, a channel emptied by a credit return while another
-       cell of it falls due
+       cell of it falls due, entry writes of random gap flows swept over their
+       choices after an apply that widens the spread
      - ``test_no_choice_in_the_cycle_after_a_drop``,
        ``test_enable_placed_after_choice_or_drop``,
        ``test_write_in_the_choice_cycle_comes_first``,
@@ -359,6 +367,15 @@ so the test holds for any scheduler that keeps the rule.
        followed by a run with the same entries. The block is otherwise idle,
        and in a second set of seven runs a gap 3.0 flow of the same port is due
        with the victim, so the drop takes its choice.
+   * - ``WritesAcrossASpreadApply``
+     - Random gap flows of 64-byte cells with ``A`` of 2.0 cycles, so a flow
+       can be chosen every other cycle, one alone on port 0 and two of the same
+       profile on port 1, which is overloaded and chooses them in turn. Each of sixteen runs widens ``B`` from 1.0 to 3.0 by a shadow write
+       and an apply in run cycle 100 or 101, and then rewrites the lone flow and
+       one flow of port 1, kept enabled, with a new seed in the first eight runs
+       and another random profile in the last eight. The issue cycle of the
+       writes moves by one from run to run over eight cycles, and the traffic
+       before them is the same in every run of a set.
 
 The test counts the choices of the model's log that meet each hazard, and
 requires a least number of each: a choice from a wheel queue that offers three
@@ -375,6 +392,14 @@ each of the first three choices after a return, by the model's choices.
 three after the model's drop in both sets. In the run after a stop, the rewritten
 flow must send exactly one first cell, whose sequence is the new initial sequence,
 or the next one when its replacement was sent before the stop.
+
+``WritesAcrossASpreadApply`` requires, in each set, a write on port 0 performed
+in the cycle of a choice of its flow and writes one, two and three cycles after
+one. On port 1 the other flow's cell is placed in every cycle in which the
+written flow is chosen, which holds the write off by a cycle. There it requires
+writes one, two and three cycles after a choice of the written flow and two
+writes in a choice cycle of the other flow. Every cell formed before the apply
+must have a gap below 3.0 cycles, and some formed after it a wider one.
 
 Every flow write is given to the model by the cycle in which its ``TBL_CMD``
 write is accepted, and the model finds the cycle ``w`` in which it is performed
@@ -613,6 +638,24 @@ Corner cases
        latency minimum, maximum and sum, the histograms and ``STALE_EPOCH`` must
        equal the model. A port 0 flow runs through both phases, and at least
        three of its cells are held across the step.
+   * - A ``TX_CORR`` write that meets a first beat
+     - ``CorrectionWrittenDuringTraffic`` of ``test_top_latency`` writes the
+       correction of port 0 while a gap 2.0 flow of 64-byte cells presents a
+       first beat in every other cycle with ``tready`` high. The low half alone,
+       the high half alone and both halves, low first, are each written eight
+       times, with the issue cycle moving by one from write to write. For each
+       half written, the last cell stamped with the old half and the first with
+       the new one must be those the time base rule names, and the model must
+       show that the first new cell was accepted two cycles after ``BVALID`` in
+       some writes and three in others of each kind, so a write whose
+       ``BVALID`` rises one cycle before a first beat is seen to miss it. Every
+       value keeps the correction negative, so each latency carries the
+       correction of its cell. The flow's latency minimum, maximum and sum must
+       equal those computed from the model's stamps, and the histogram the
+       model's. Port 1 sends under ``tready`` stalls, and its low half is then
+       written twelve times with ``BVALID`` at the start of a stall. At least
+       two of these changes must fall while a first beat waits, whose stamp is
+       compared with the model in every cycle.
    * - A whole port's flows due in one slot while their channel has no credit
      - In ``test_top_credits`` 32 flows on channel 2 fall due in the same cycle
        with four credits, and again while every return is held back. In
