@@ -20,14 +20,12 @@ cycle, the initialization sweep and the routing of table requests are in
 ``jtg_sched_run``, and the scheduler's own module holds only the instances of
 its units. The formation reads
 its flop arrays (``jtg_sched_fields``) with the registered selection in the
-commit cycle, forms the successor's due ``D_{j+1}`` there and registers it, and
-makes the two partial products of the random gap. Stages F1 and F2 are as in
-the Formation table,
-except that ``I_{j+2} = I + G`` is added in F2 from the registered gap, ahead of
-the ideal RAM write, so that F1 holds only the gap and delta adds, and an
-enabled flow's ``I_0`` is added in its formation slot rather than in ``w``. The
-enable bit sits beside the stale and linked bits, and both the stale and the
-enable bit of the commit are forwarded from a flow write in that cycle. The
+commit cycle, forms the successor's due ``D_{j+1}`` there and registers it with
+the flow's xorshift half and the spread of its profile. The random gap's product
+is formed in F1, and the flop arrays are written from registers in F2. The flow
+table operation and the per-flow enable, stale, linked and given-back bits are
+in ``jtg_sched_table``, and both the stale and the enable bit of the commit are
+forwarded from a flow write in that cycle. The
 port's single cell store is written at the end of F1 and read for the
 committed cell, and the queues carry dues only. The paced due is formed from
 the builder's ``free_beats_o``, and the credit manager's ``credit_next_ok``
@@ -155,17 +153,18 @@ Pipeline
    * - commit
      - ``c``
      - consume, pops, drop and replacement flags, stale and linked updates,
-       successor due, paced due, two 8x16 partial products of the random gap.
-       RAM reads issued
-     - 512-entry flop array reads, 64-entry profile mux, 8x16 multiply
+       successor due, paced due, xorshift half, spread and table bank of the
+       profile. RAM reads issued
+     - 512-entry flop array read, then the 64-entry spread mux
    * - F1
      - ``c + 1``
      - gap ``G_{j+1}``, ideal ``I_{j+2}``, due ``D_{j+2}`` and its delta, next
        xorshift half, successor's cell fields and the builder header
-     - one carry-save add after the RAM reads
+     - 16x16 multiply beside the RAM reads, then one carry-save add
    * - F2
      - ``c + 2``
-     - placement of the successor, write-back of the flow, ideal and due RAMs
+     - placement of the successor, write-back of the flow, ideal and due RAMs,
+       flop arrays
      - ramp clamp compare, wheel read for a far placement
 
 The choice never commits in two consecutive cycles, because a chosen cell cannot
@@ -436,85 +435,189 @@ keeps the delta from its linked cell's due to its next cell's due in a flop arra
 ``delta = D_{j+1} - D_j`` is below 2^17, so it takes 17 bits. The formation of
 ``j + 1`` must then produce ``D_{j+2}`` and the new delta by the end of ``c + 1``,
 because ``j + 1`` can be committed in ``c + 2`` and its own successor enters the
-order stage in ``c + 2``.
+order stage in ``c + 2``. The new fields are held in F2 registers in ``c + 2``
+and reach the flop arrays at its end, so a read in ``c + 2`` takes them from
+those registers.
+
+The formation has one slot a cycle, taken by the commit, else by the run start
+sequencer, else by a pending enable. Whether the commit takes place is known
+only late in the cycle, so no read of the slot is addressed through it. The
+flop arrays are read with the registered selection's flow in every cycle, and
+the profile number array with the sequencer's flow register in the sequencer's
+slots and with the selection's flow otherwise. The enabled flow's restarted
+xorshift half, channel and profile number are registered by the flow write that
+enables it. No flow write is performed while an enable is pending, so these
+registers equal the entry. The run start takes its half and channel from the
+entry it read in the cycle before. Every operand is thus read for each kind of
+slot in parallel, and the slot's mode (next, drop, start or enable) picks among
+them ahead of the F1 registers. The successor's delta and the paced due, which
+the order stage uses in the commit cycle, depend on the selection and the
+registers only.
 
 .. list-table:: Formation stages
    :header-rows: 1
-   :widths: 10 60
+   :widths: 10 30 30 30
 
    * - Stage
-     - Work
+     - Reads
+     - Computes
+     - Registers
    * - commit ``c``
-     - flop arrays read with the registered flow: ``delta``, xorshift half
-       ``x_{j+1}[31:16]``, profile number, beat count ``B_j``, paced, stale,
-       linked, channel. ``D_{j+1} = D_j + delta`` (registered for the stages
-       after). ``B[39:24]`` of the profile from a flop copy of both tables, picked
-       by the table active in ``c + 1``. Two 8x16 partial products of
-       ``x[31:16] * B[39:24]``. Paced successor due ``c + max(2, free_beats) + B_j``,
-       added on the low 6 bits with the upper bits taken from ``now`` or from a
-       registered ``now + 64``. RAM reads issued: cell store, ideal RAM, flow RAM,
-       profile RAM (row of the table active in ``c + 1``), due store for a refill
+     - flop arrays at the selection's flow: ``delta``, xorshift half
+       ``x_{j+1}[31:16]``, beat count ``B_j``, paced, channel, stale, linked,
+       enable. Profile number. ``B[39:24]`` of both tables at that profile
+       number from the spread flops, and the bank of the entry in the table
+       active in ``c + 1``. Issued: flow RAM, ideal RAM, profile RAM (both
+       banks), cell store, due store for a refill
+     - ``D_{j+1} = D_j + delta``. Paced successor due
+       ``c + max(2, free_beats) + B_j``, added on the low 6 bits with the upper
+       bits taken from ``now`` or from a registered ``now + 64``. Restarted
+       half of a start from its seed. Mode mux
+     - mode as one flag per use, due, channel, half, spread ``B[39:24]``,
+       profile bank in four copies, enabled flow's ``I_0``, start word
    * - F1 ``c + 1``
-     - ``G_{j+1}`` by kind: ``A``, ``A`` or ``B`` by ``position < N - 1`` (``N = 0``
-       counting as 1), the
-       ramp state, or ``min(A + P << 8, 2^40 - 1)``. ``I_{j+2} = I + G`` and
-       ``D_{j+2} = (I + G + 2^24 - 1) >> 24`` as carry-save adds, with
-       ``I = I_{j+1}`` (or ``I_j`` for a replacement). On/off forms both sums and
-       the position compare selects. Random adds the partial products in the
-       carry-save tree and selects the saturated sum by the carry out of
-       ``A + P << 8``, computed in parallel. The new delta,
+     - flow word, ideal word, profile record from the registered bank
+     - ``P = x[31:16] * B[39:24]`` from the registers, beside the RAM reads.
+       ``G_{j+1}`` by kind: ``A``, ``A`` or ``B`` by ``position < N - 1``
+       (``N = 0`` counting as 1), the ramp state, or
+       ``min(A + P << 8, 2^40 - 1)``. ``D_{j+2} = (I + G + 2^24 - 1) >> 24``
+       with ``I = I_{j+1}`` (or ``I_j`` for a replacement). The new delta,
        ``(f + G + 2^24 - 1 - [f != 0] 2^24) >> 24`` with ``f`` the fraction of
-       ``I``, is a parallel 41-bit add. The stored xorshift state advances once when
-       the kind is random, and the array takes the upper half of the stored state
-       advanced once more. Sequence increment, ramp ``G + STEP``, next burst position (on/off only, the
-       other kinds write it back unchanged), length clamp and beat count. Writes: cell
-       store (successor's tag, length, sequence), flop arrays (delta, xorshift
-       half, beat count, paced)
+       ``I``. Random adds the product's rows in the carry-save tree of these
+       sums and selects the saturated sum by the carry out of ``A + P << 8``.
+       The stored xorshift state advances once when the kind is random, and the
+       new half is the upper half of the state advanced once more. Sequence
+       increment, ramp ``G + STEP``, next burst position (on/off only), length
+       clamp and beat count
+     - F2 registers: due, gap, ideal, flow word, new fields (delta, half,
+       beats, paced, channel). Writes the cell store (tag, length, sequence)
    * - F2 ``c + 2``
-     - ramp clamp against ``B``. Placement of the successor (or replacement) with
-       its due: holding set if ``due < now + 8``, else the wheel as today. Writes:
-       flow RAM (state), ideal RAM (``I`` of the new cell and of its successor),
-       due store, linked bit
+     - F2 registers
+     - ramp clamp against ``B``, ``I_{j+2} = I + G``. Placement of the
+       successor (or replacement): holding set if ``due < now + 8``, else the
+       wheel
+     - writes: flow RAM (state), ideal RAM (``I`` of the new cell and of its
+       successor), due store, linked bit, flop arrays (delta, half, beats,
+       paced, channel)
 
-Each stage holds one wide add, compare chain or multiply after its RAM or flop
-array read, with parallel adds where a select follows. A formation read that hits
-a write of the same flow in that cycle takes the written data, as today.
+No stage chains a 512-entry read, the 64-entry spread read and the multiply.
+The commit cycle ends after the spread read, and F1 multiplies two registers
+while the profile RAM is read. The profile unit registers the bank of the
+profile number in the commit cycle, from ``loc`` as an apply of that cycle
+leaves it, which is the bank ``loc_q`` selects in ``c + 1``. F1 therefore
+selects the profile record by that register, without the 64-entry ``loc``
+mux, and the register has a copy for each group of fields it selects. The
+mode has one register per use for the same reason. F1 ends in registers
+except for the cell store write and the forming cell's due, which the order
+and select stages read in ``c + 1``.
+
+.. list-table:: Forwards of the formation
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Hazard
+     - Forward
+   * - commit read in ``c`` of the flow in F2 (the successor or replacement
+       formed from a commit in ``c - 2``)
+     - the F2 registers replace the array word when F2's flow equals the
+       selection's flow and F2 writes back. Both flows are registers, so the
+       compare runs beside the read and the mux follows it
+   * - flow write performed in ``c`` to the selection's flow
+     - stale and enable bits, restarted half, channel and profile number from
+       the write, ahead of the F2 forward
+   * - flow write performed in ``c`` to the flow in F2
+     - the write takes the flow RAM. F2 still writes the delta, beat count and
+       paced bit, and the write's half and channel win in the array
+   * - flow write performed in ``c + 1`` to the flow in F1
+     - F2 writes back neither the flow RAM nor the flop arrays
+   * - flow RAM or ideal RAM word written in the cycle of its read
+     - the write data is registered and replaces the read data in the next
+       cycle. The start sequencer's word also takes a flow write of its slot
+   * - flow write's go condition
+     - the pending write's flow is compared with the flow in F1 and the result
+       registered, so the go condition of the next cycle is formed from
+       registers
+
+A flow write is performed in a cycle with an F2 write-back only when it is to
+the flow in F2, and it is held in ``table_flow_q`` for at least one cycle
+before it goes. The compare with the flow entering F2 is therefore made a cycle
+ahead, against F1's flow or, in the cycle the write arrives, against its
+request.
 
 ``PlacementDelay = 2`` holds. The successor is formed in ``c + 1`` and placed in
 ``c + 2``. Its due entered the order stage of cycle ``c`` (three-operand compare),
 it was selectable in ``c + 1`` through the holding-set prediction of the select
 stage, and it can be committed in ``c + 2``. Its own delta and formation fields are
-in the flop arrays at the end of ``c + 1``, which is when its commit in ``c + 2``
-reads them. A flow enabled by a write performed in ``w`` gets
-``I_0 = w + 2 + offset``. The write registers the enable base (``w + 2``, the
-formation's copy of the run cycle) in ``w`` itself, with the offset, and the sum
-is added in the enable's formation slot, where the order stage compares it as a
-three-operand sum of base, offset and the other due, and registered for F1. The cell uses the
-formation slot of ``w + 1`` and is placed in ``w + 3``. A commit in ``w + 1``,
-whether it chooses or drops, takes that slot, so the cell then uses the slot of
-``w + 2`` and is placed in ``w + 4``, as the specification states. One formation
-slot a cycle means that at most one cell is placed in a cycle. At run start every
-enabled flow is formed and placed in the wheel in flow order, at least
-``FLOWS_PER_PORT + 16`` cycles before it can be due. The run start restarts the
-xorshift state, which the flop array does not hold yet, so the start sequencer
-reads each flow's entry one cycle ahead of its formation slot and forms the
-restarted half from the seed in the slot itself.
+in the F2 registers in ``c + 2``, which is when its commit reads them. A flow
+enabled by a write performed in ``w`` gets ``I_0 = w + 2 + offset``. The write
+registers the enable base (``w + 2``, the formation's copy of the run cycle) in
+``w`` itself, with the offset, half, channel and profile number, and the sum is
+added in the enable's formation slot, where the order stage compares it as a
+three-operand sum of base, offset and the other due, and registered for F1. The
+cell uses the formation slot of ``w + 1`` and is placed in ``w + 3``. A commit in
+``w + 1``, whether it chooses or drops, takes that slot, so the cell then uses the
+slot of ``w + 2`` and is placed in ``w + 4``, as the specification states. One
+formation slot a cycle means that at most one cell is placed in a cycle. At run
+start every enabled flow is formed and placed in the wheel in flow order, at
+least ``FLOWS_PER_PORT + 16`` cycles before it can be due. The run start restarts
+the xorshift state, which the flop array does not hold yet, so the start
+sequencer reads each flow's entry one cycle ahead of its formation slot and
+forms the restarted half from the seed in the slot itself.
 
 The start fires in ``n``. The sequencer reads flow ``f`` in ``n + 1 + f`` and
 forms it in the slot of ``n + 2 + f``, every cycle without a pause, because no
 commit takes place before the wheel is scanned and an enable's formation waits
 for the sequencer. A flow write performed in the read cycle or in the slot
 itself is forwarded to the formation, so flow ``f`` is placed from its entry as
-it stands after ``n + 2 + f``. A write to a flow that the sequencer has not
-formed yet changes only the entry and starts no enable. A later write acts as
-during the run. It finds a placed flow linked and marks it stale, or it enables
-a flow that was disabled in its turn, and that enable's formation takes the
-first free slot, ``n + FLOWS_PER_PORT + 2`` at the earliest, so the cell is
-placed in run cycle ``-12`` or later. Such a cell can be due before cycle 0 and
-still be placed in a fine slot, from slot ``-4`` on (eight cycles after ``-12``).
-The scanner therefore starts with slot ``-4`` in run cycle ``-10``, after the
-sequencer's last placement in ``-13``, and no slot that a placement can reach is
-passed before it is written.
+it stands after ``n + 2 + f``. Its profile number is read from the profile
+number array with the sequencer's flow, which a write of the read cycle has
+already updated and a write of the slot reaches through the forward. A write
+to a flow that the sequencer has not formed yet changes only the entry and
+starts no enable. A later write acts as during the run. It finds a placed flow
+linked and marks it stale, or it enables a flow that was disabled in its turn,
+and that enable's formation takes the first free slot,
+``n + FLOWS_PER_PORT + 2`` at the earliest, so the cell is placed in run cycle
+``-12`` or later. Such a cell can be due before cycle 0 and still be placed in a
+fine slot, from slot ``-4`` on (eight cycles after ``-12``). The scanner
+therefore starts with slot ``-4`` in run cycle ``-10``, after the sequencer's
+last placement in ``-13``, and no slot that a placement can reach is passed
+before it is written.
+
+Back-to-back cells of one flow at the smallest gap. Flow ``j`` is committed in
+``c`` and its successor in ``c + 2``. The commit of ``c + 2`` finds the
+successor's fields in F2 and takes delta, half, beat count, paced and channel
+from the F2 registers, so the order stage of ``c + 2`` compares the next
+successor's due from the new delta and the paced due from the new beat count.
+The flow RAM and ideal RAM words read in ``c + 2`` are written by F2 in the
+same cycle and reach F1 through the registered write data. No flow is in F1
+while its commit reads, because two commits are at least two cycles apart and
+an enable's or the start's flow has no cell.
+
+A flow write to ``j`` against a formation of ``j``. Performed in ``c``, the
+commit finds the cell stale and drops it, and the replacement is formed from
+the written half, channel and profile number, and from the written flow RAM
+word through the collision forward. Performed in ``c + 1`` (the cell in F1),
+it marks the flow stale and kills the write-back, so the arrays keep the
+written half and channel and the cell is placed stale. Performed in ``c + 2``
+(the cell in F2), it takes the flow RAM, wins over F2's half and channel, and
+marks the placed cell stale. A commit of ``j`` in ``c + 2`` then takes the
+write's fields ahead of F2's and drops the cell. In each case the cell placed
+is dropped at its choice and replaced from the written entry.
+
+A profile apply between two formations of one flow. The spread read in the
+commit cycle and the registered bank both follow ``loc`` as an apply in that
+cycle leaves it, and the profile RAM returns the row of that bank in
+``c + 1``. A formation therefore uses the table active in ``c + 1`` for the
+spread and the record alike, whatever apply falls between two formations. An
+apply in ``c + 1`` changes ``loc`` only from ``c + 2`` on, and a shadow write of
+``c`` or ``c + 1`` goes to the bank not selected.
+
+A random-gap flow formed in consecutive commits. The commit of ``c`` registers
+the half read from the array and F1 multiplies it. F1 advances the stored state,
+and F2 writes the state to the flow RAM and the next half to the array. The
+commit of ``c + 2`` takes that half from the F2 registers and F1 of ``c + 3``
+takes the state from the registered write data of the flow RAM, so each
+formation uses the state its predecessor left.
 
 Offers and starvation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -592,7 +695,7 @@ sequence are read once, for the committed flow.
      - 1
      - 2
      - delta 17, xorshift half 16, beats 4, paced 1, channel 3. Commit read,
-       F1 and table writes
+       F2 and table writes
    * - stale, linked, enable, profile (flops)
      - 512 x 9
      - 2
@@ -665,7 +768,7 @@ commit. If the flow is still enabled the replacement is formed from the new
 entry with ``I = I_j`` and due ``D_j``, placed in ``c + 2`` on its new channel, and
 the select stage of ``c + 1`` uses the replacement item of the order stage of
 ``c``. A write performed in the commit cycle itself is forwarded to the stale test,
-to the enable bit and to the partial-product inputs. The drop clears
+to the enable bit and to the half, channel and profile number of the formation. The drop clears
 ``stale_q[flow]`` at the end of ``c``, and this clear wins over a set by a write in
 ``c``, whose entry the replacement already uses. A drop's clear of ``linked_q``
 likewise wins over any set of that flow in ``c``. Stale, linked and enable each
