@@ -441,18 +441,31 @@ those registers.
 
 The formation has one slot a cycle, taken by the commit, else by the run start
 sequencer, else by a pending enable. Whether the commit takes place is known
-only late in the cycle, so no read of the slot is addressed through it. The
+only late in the cycle, so no flop array read is addressed through it. The
 flop arrays are read with the registered selection's flow in every cycle, and
 the profile number array with the sequencer's flow register in the sequencer's
 slots and with the selection's flow otherwise. The enabled flow's restarted
 xorshift half, channel and profile number are registered by the flow write that
 enables it. No flow write is performed while an enable is pending, so these
 registers equal the entry. The run start takes its half and channel from the
-entry it read in the cycle before. Every operand is thus read for each kind of
-slot in parallel, and the slot's mode (next, drop, start or enable) picks among
-them ahead of the F1 registers. The successor's delta and the paced due, which
+entry it read in the cycle before. Each of these operands is read for every
+kind of slot in parallel, and the slot's mode (next, drop, start or enable)
+picks among them ahead of the F1 registers. The profile number is picked
+before the spread read, so the spread, the bank and the profile RAM row are
+those of the slot's own flow. The successor's delta and the paced due, which
 the order stage uses in the commit cycle, depend on the selection and the
 registers only.
+
+The RAM reads of the slot return their data in F1, so their addresses and
+enables may follow the commit. The flow RAM and the ideal RAM are read at the
+committed flow in a cycle that commits, at the enabled flow in an enable's
+slot, and at the sequencer's next flow while the sequencer runs. The profile
+RAM is read at the picked profile number in both banks. The flow RAM's read
+port is therefore free in every cycle without a commit, a sequencer read or an
+enable's slot, and a software read of the transmit flow table takes the first
+such cycle. Commits are at least two cycles apart and an enable's slot follows
+its write within two cycles, so outside the run start and the sweep a read is
+performed at most four cycles after it is issued.
 
 .. list-table:: Formation stages
    :header-rows: 1
@@ -529,7 +542,9 @@ and select stages read in ``c + 1``.
      - the write takes the flow RAM. F2 still writes the delta, beat count and
        paced bit, and the write's half and channel win in the array
    * - flow write performed in ``c + 1`` to the flow in F1
-     - F2 writes back neither the flow RAM nor the flop arrays
+     - F2 writes back neither the flow RAM nor the flop arrays. The ideal RAM
+       is written and the cell placed, so the replacement of the stale cell
+       takes the placed cell's ideal time
    * - flow RAM or ideal RAM word written in the cycle of its read
      - the write data is registered and replaces the read data in the next
        cycle. The start sequencer's word also takes a flow write of its slot
@@ -538,11 +553,21 @@ and select stages read in ``c + 1``.
        registered, so the go condition of the next cycle is formed from
        registers
 
-A flow write is performed in a cycle with an F2 write-back only when it is to
-the flow in F2, and it is held in ``table_flow_q`` for at least one cycle
-before it goes. The compare with the flow entering F2 is therefore made a cycle
-ahead, against F1's flow or, in the cycle the write arrives, against its
-request.
+A flow write is performed in a cycle with a valid F2 only when it is to the
+flow in F2, and it is held in ``table_flow_q`` for at least one cycle before it
+goes. The compare with the flow entering F2 is therefore made a cycle ahead,
+against F1's flow or, in the cycle the write arrives, against its request. The
+go condition takes F2's own valid bit beside that registered match, so an F1
+flow that does not reach F2 (flushed, or a sequencer slot of a disabled flow)
+holds no write back. The ideal RAM write of F2 is never suppressed, so a
+replacement always finds the ideal time of the cell it replaces.
+
+Each profile entry sits in one of two banks. ``loc`` names the bank that holds
+the active entry and a mirror bit marks a shadow entry that still equals it.
+An apply swaps the entries written since the last apply, which stands for the
+specification's refill of the shadow and takes no RAM cycles. A shadow write
+performed in the apply cycle goes to the new shadow and clears the entry's
+mirror bit, so it is kept, as a write performed after the refill is.
 
 ``PlacementDelay = 2`` holds. The successor is formed in ``c + 1`` and placed in
 ``c + 2``. Its due entered the order stage of cycle ``c`` (three-operand compare),
