@@ -135,10 +135,17 @@ module jtg_sched_profile
     end
   end
 
-  assign form_spread_o = spread_q[loc_next[form_index_i]][form_index_i];
+  // the bank of the entry in the table active in the next cycle, after an apply of this one
+  logic form_bank;
+  logic [GapIntBits-1:0] spread_low;
+  logic [GapIntBits-1:0] spread_high;
+
+  assign form_bank     = loc_next[form_index_i];
+  assign spread_low    = spread_q[0][form_index_i];
+  assign spread_high   = spread_q[1][form_index_i];
+  assign form_spread_o = form_bank ? spread_high : spread_low;
 
   // formation data from the table active in the cycle after the read
-  logic [ProfileBits-1:0] form_index_q;
   logic table_read_q;
   logic table_bank_q;
 
@@ -154,15 +161,32 @@ module jtg_sched_profile
     end
   end
 
+  // The bank register has a copy for each group of fields it selects, because one register
+  // would drive all 148 bits of the record.
+  logic form_bank_kind_q;
+  logic form_bank_a_q;
+  logic form_bank_b_q;
+  logic form_bank_step_q;
+
   always_ff @(posedge clk_i) begin
     if (form_read_i) begin
-      form_index_q <= form_index_i;
+      form_bank_kind_q <= form_bank;
+      form_bank_a_q    <= form_bank;
+      form_bank_b_q    <= form_bank;
+      form_bank_step_q <= form_bank;
     end
     table_bank_q <= table_read_bank;
   end
 
-  assign form_profile_o = bank_data[loc_q[form_index_q]];
-  assign table_data_o   = table_read_q ? bank_data[table_bank_q] : '0;
+  always_comb begin
+    form_profile_o.kind   = bank_data[form_bank_kind_q].kind;
+    form_profile_o.length = bank_data[form_bank_kind_q].length;
+    form_profile_o.burst  = bank_data[form_bank_kind_q].burst;
+    form_profile_o.gap_a  = bank_data[form_bank_a_q].gap_a;
+    form_profile_o.gap_b  = bank_data[form_bank_b_q].gap_b;
+    form_profile_o.step   = bank_data[form_bank_step_q].step;
+  end
+  assign table_data_o = table_read_q ? bank_data[table_bank_q] : '0;
 
   `JTG_ASSERT(TableNotBusy, table_i |-> !pending_q)
   `JTG_ASSERT(ReadPortShared, !(form_read_i && table_read))
