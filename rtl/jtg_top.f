@@ -22,6 +22,7 @@ rtl/sched/jtg_sched_order.sv
 rtl/sched/jtg_sched_select.sv
 rtl/sched/jtg_sched_gap.sv
 rtl/sched/jtg_sched_fields.sv
+rtl/sched/jtg_sched_table.sv
 rtl/sched/jtg_sched_form.sv
 rtl/sched/jtg_sched_profile.sv
 rtl/sched/jtg_sched_slip.sv

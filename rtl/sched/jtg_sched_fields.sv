@@ -13,67 +13,61 @@ module jtg_sched_fields
     input  logic         [     FlowBits-1:0] sweep_flow_i,
     input  logic                             start_i,
     input  logic         [BeatCountBits-1:0] free_beats_i,
-    // formation slot of this cycle, the committed cell's due
+    // the selection's flow and due, and the flow whose profile number is read
     input  logic         [     FlowBits-1:0] flow_i,
-    input  form_mode_e                       mode_i,
     input  cycle_t                           commit_due_i,
-    input  logic         [             31:0] start_seed_i,
-    input  channel_t                         start_channel_i,
+    input  logic         [     FlowBits-1:0] profile_flow_i,
     // flow write performed in this cycle
     input  logic                             table_write_i,
     input  logic         [     FlowBits-1:0] table_flow_i,
-    input  logic         [             31:0] table_seed_i,
+    input  half_t                            table_half_i,
     input  channel_t                         table_channel_i,
     input  logic         [  ProfileBits-1:0] table_profile_i,
-    // fields of the cell formed in F1
+    // fields of the cell in F2
     input  logic                             write_i,
     input  logic         [     FlowBits-1:0] write_flow_i,
     input  form_fields_t                     write_fields_i,
-    // fields of the formation slot's flow
-    input  logic         [   GapIntBits-1:0] spread_i,
+    // fields of the selection's flow, and the due of its successor
     output delta_t                           delta_o,
+    output half_t                            half_o,
     output logic                             paced_o,
     output cycle_t                           paced_due_o,
     output cycle_t                           due_o,
     output channel_t                         channel_o,
-    output logic         [  ProfileBits-1:0] profile_o,
-    output spread_part_t                     part_low_o,
-    output spread_part_t                     part_high_o
+    output logic         [  ProfileBits-1:0] profile_o
 );
 
-  // per-flow formation fields in flops, read with the committed flow
+  // per-flow formation fields in flops, read with the selection's flow
   form_fields_t fields_q[FLOWS_PER_PORT];
   logic [ProfileBits-1:0] profile_q[FLOWS_PER_PORT];
 
-  // a written entry restarts the xorshift state from its seed
-  half_t table_half;
+  // Both flows of each forward are registers, so the compares run beside the reads. A write
+  // of this cycle takes the half and channel from F2.
   logic table_hit;
+  logic profile_hit;
+  logic write_hit;
 
-  assign table_half = next_half(seed_state(table_seed_i));
-  assign table_hit  = table_write_i && table_flow_i == flow_i;
+  assign table_hit   = table_write_i && table_flow_i == flow_i;
+  assign profile_hit = table_write_i && table_flow_i == profile_flow_i;
+  assign write_hit   = write_i && write_flow_i == flow_i;
 
-  // commit-cycle reads, forwarded from a flow write in this cycle
-  delta_t delta;
-  half_t half;
+  form_fields_t fields;
   logic [BeatCountBits-1:0] beats;
-  logic paced;
 
   always_comb begin
-    delta     = fields_q[flow_i].delta;
-    half      = fields_q[flow_i].half;
-    beats     = fields_q[flow_i].beats;
-    paced     = fields_q[flow_i].paced;
-    channel_o = fields_q[flow_i].channel;
-    profile_o = profile_q[flow_i];
+    fields = write_hit ? write_fields_i : fields_q[flow_i];
     if (table_hit) begin
-      half      = table_half;
-      channel_o = table_channel_i;
-      profile_o = table_profile_i;
-    end else if (mode_i == FormStart) begin
-      half      = next_half(seed_state(start_seed_i));
-      channel_o = start_channel_i;
+      fields.half    = table_half_i;
+      fields.channel = table_channel_i;
     end
+    profile_o = profile_hit ? table_profile_i : profile_q[profile_flow_i];
   end
+
+  assign delta_o   = fields.delta;
+  assign half_o    = fields.half;
+  assign beats     = fields.beats;
+  assign paced_o   = fields.paced;
+  assign channel_o = fields.channel;
 
   // The paced successor starts at c + 2 or when the port is free, c + max(2, free_beats). The
   // wait and the beat count add into the low bits of the run cycle, and a carry out of them
@@ -103,35 +97,38 @@ module jtg_sched_fields
       .count_o(paced_upper_base)
   );
 
+  // The delta adds into the low bits of the committed due, and its carry picks the upper bits
+  // or their increment, which is formed beside the array read.
+  logic [DeltaBits:0] due_low;
+  logic [CycleBits-DeltaBits-1:0] due_upper;
+
+  assign due_low = {1'b0, commit_due_i[DeltaBits-1:0]} + {1'b0, fields.delta};
+  assign due_upper = due_low[DeltaBits] ? commit_due_i[CycleBits-1:DeltaBits] + 1'b1 :
+      commit_due_i[CycleBits-1:DeltaBits];
+
   always_comb begin
     paced_wait = (free_beats_i > BeatCountBits'(PlacementDelay)) ? free_beats_i :
         BeatCountBits'(PlacementDelay);
     paced_low = {1'b0, paced_base[5:0]} + 7'(paced_wait) + 7'(beats);
     paced_due_o = paced_low[6] ? {paced_upper_base[CycleBits-1:6], paced_low[5:0]} :
         {paced_base[CycleBits-1:6], paced_low[5:0]};
-    due_o = commit_due_i + cycle_t'(delta);
-    if (mode_i == FormDrop) begin
-      due_o = commit_due_i;
-    end else if (paced) begin
-      due_o = paced_due_o;
-    end
+    due_o = fields.paced ? paced_due_o : {due_upper, due_low[DeltaBits-1:0]};
   end
-
-  assign delta_o = delta;
-  assign paced_o = paced;
-
-  // two 8x16 partial products of the random spread
-  assign part_low_o = half * spread_i[7:0];
-  assign part_high_o = half * spread_i[15:8];
 
   // a flow write takes the restarted xorshift half and the new channel
   for (genvar flow = 0; flow < FLOWS_PER_PORT; flow ++) begin : g_fields
     always_ff @(posedge clk_i) begin
       if (table_write_i && table_flow_i == FlowBits'(flow)) begin
-        fields_q[flow].half    <= table_half;
+        fields_q[flow].half    <= table_half_i;
         fields_q[flow].channel <= table_channel_i;
       end else if (write_i && write_flow_i == FlowBits'(flow)) begin
-        fields_q[flow] <= write_fields_i;
+        fields_q[flow].half    <= write_fields_i.half;
+        fields_q[flow].channel <= write_fields_i.channel;
+      end
+      if (write_i && write_flow_i == FlowBits'(flow)) begin
+        fields_q[flow].delta <= write_fields_i.delta;
+        fields_q[flow].beats <= write_fields_i.beats;
+        fields_q[flow].paced <= write_fields_i.paced;
       end
     end
   end

@@ -64,13 +64,6 @@ module jtg_sched_form
     output logic        [     FlowBits-1:0] zero_slip_flow_o
 );
 
-  localparam int unsigned WordBits = AxilDataBits;
-  // per-flow bits, read with the committed flow
-  logic [FLOWS_PER_PORT-1:0] enable_q;
-  logic [FLOWS_PER_PORT-1:0] linked_q;
-  logic [FLOWS_PER_PORT-1:0] stale_q;
-  logic [FLOWS_PER_PORT-1:0] given_back_q;
-
   // flow and ideal RAMs
   logic flow_read;
   logic [FlowBits-1:0] flow_read_addr;
@@ -113,25 +106,9 @@ module jtg_sched_form
       .write_data_i(ideal_write_data)
   );
 
-  // table operation state
-  logic table_pending_q;
-  logic table_write_q;
-  logic [FlowBits-1:0] table_flow_q;
-  flow_setup_t table_setup_q;
-  flow_word_t table_word;
-  logic enable_pending_q;
-  logic [FlowBits-1:0] enable_flow_q;
-  cycle_t enable_base;
-  cycle_t enable_base_q;
-  logic [17:0] enable_offset_q;
-  logic f2_valid_q;
-  logic table_write_go;
-  logic table_read_go;
-  logic table_hits_choice;
-  logic [FlowBits-1:0] f0_flow;
-  logic table_hits_f0;
-
   // run cycle at the placement delay, taken by an enable as its first due's base
+  cycle_t enable_base;
+
   jtg_run_cycle #(
       .FLOWS_PER_PORT(FLOWS_PER_PORT),
       .LEAD          (cycle_t'(PlacementDelay))
@@ -142,69 +119,14 @@ module jtg_sched_form
       .count_o(enable_base)
   );
 
-  // a write to the committed flow or to the flow of the formation slot
-  assign table_hits_choice = table_write_go && table_flow_q == choose_flow_i;
-  assign table_hits_f0 = table_write_go && table_flow_q == f0_flow;
-
-  // stale and enable of the commit, forwarded from a write in this cycle
-  assign stale_o = stale_q[choose_flow_i] || (table_hits_choice && linked_q[choose_flow_i]);
-  assign enabled_o = table_hits_choice ? table_setup_q.enable : enable_q[choose_flow_i];
-
   // start sequencer, one read ahead of its formation slot
   logic start_busy_q;
   logic [FlowBits-1:0] start_flow_q;
   logic start_read_q;
   logic [FlowBits-1:0] start_read_flow_q;
-
-  // formation slot: the commit, then run start, then enabling; software reads take free cycles
-  form_mode_e f0_mode;
-  logic f0_valid;
-  logic f0_enabled;
-  logic start_go;
   logic start_read;
-  logic enable_go;
 
-  always_comb begin
-    f0_valid  = 1'b0;
-    f0_mode   = FormNext;
-    f0_flow   = choose_flow_i;
-    start_go  = 1'b0;
-    enable_go = 1'b0;
-    if (choose_i) begin
-      f0_valid = 1'b1;
-      f0_mode  = stale_o ? FormDrop : FormNext;
-    end else if (start_read_q) begin
-      f0_valid = 1'b1;
-      f0_mode  = FormStart;
-      f0_flow  = start_read_flow_q;
-      start_go = 1'b1;
-    end else if (enable_pending_q && !start_busy_q) begin
-      f0_valid  = 1'b1;
-      f0_mode   = FormEnable;
-      f0_flow   = enable_flow_q;
-      enable_go = 1'b1;
-    end
-  end
-
-  assign f0_enabled = table_hits_f0 ? table_setup_q.enable : enable_q[f0_flow];
-
-  // The start reads every cycle while busy, so flow f is formed in cycle n + 2 + f whatever
-  // the writes do. Its own formation slot needs no read, the word was read a cycle before.
-  logic f0_read;
-
-  assign f0_read = f0_valid && f0_mode != FormStart;
   assign start_read = start_busy_q;
-  assign table_read_go = table_pending_q && !table_write_q && !sweep_i && !f0_read && !start_busy_q;
-  assign flow_read = f0_read || start_read || table_read_go;
-
-  always_comb begin
-    flow_read_addr = f0_flow;
-    if (start_read) begin
-      flow_read_addr = start_flow_q;
-    end else if (table_read_go) begin
-      flow_read_addr = table_flow_q;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -235,40 +157,146 @@ module jtg_sched_form
 
   assign start_busy_o = start_busy_q || start_read_q;
 
-  // RAM data of the cycle after a read, forwarded from a write in the read cycle or in this one
-  logic [FlowBits-1:0] read_flow_q;
+  // table operation, per-flow bits and the pending enable
+  logic table_write_go;
+  logic table_read_go;
+  logic [FlowBits-1:0] table_flow;
+  half_t table_half;
+  flow_word_t table_word;
+  logic start_enabled;
+  logic f0_read;
+  logic f1_valid_q;
+  logic [FlowBits-1:0] f1_flow_q;
+  logic f1_given_back;
+  logic f2_valid_q;
+  logic [FlowBits-1:0] f2_flow_q;
+  logic f2_write_back;
+  logic f2_fields_write;
+  logic enable_go;
+  logic enable_pending;
+  logic [FlowBits-1:0] enable_flow;
+  half_t enable_half;
+  channel_t enable_channel;
+  logic [ProfileBits-1:0] enable_profile;
+
+  jtg_sched_table #(
+      .FLOWS_PER_PORT(FLOWS_PER_PORT)
+  ) u_table (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .sweep_i         (sweep_i),
+      .sweep_flow_i    (sweep_flow_i),
+      .running_i       (running_i),
+      .flush_i         (flush_i),
+      .table_i         (table_i),
+      .table_write_i   (table_write_i),
+      .table_flow_i    (table_flow_i),
+      .table_setup_i   (table_setup_i),
+      .table_done_o    (table_done_o),
+      .table_data_o    (table_data_o),
+      .zero_slip_o     (zero_slip_o),
+      .zero_slip_flow_o(zero_slip_flow_o),
+      .write_go_o      (table_write_go),
+      .read_go_o       (table_read_go),
+      .flow_o          (table_flow),
+      .half_o          (table_half),
+      .word_o          (table_word),
+      .choose_i        (choose_i),
+      .choose_flow_i   (choose_flow_i),
+      .stale_o         (stale_o),
+      .enabled_o       (enabled_o),
+      .start_busy_i    (start_busy_o),
+      .start_slot_i    (start_read_q),
+      .start_flow_i    (start_read_flow_q),
+      .start_enabled_o (start_enabled),
+      .read_taken_i    (f0_read || start_read),
+      .read_data_i     (flow_read_data),
+      .f1_valid_i      (f1_valid_q),
+      .f1_flow_i       (f1_flow_q),
+      .f2_valid_i      (f2_valid_q),
+      .f2_flow_i       (f2_flow_q),
+      .f2_write_back_i (f2_write_back),
+      .f1_given_back_o (f1_given_back),
+      .enable_base_i   (enable_base),
+      .enable_go_i     (enable_go),
+      .enable_pending_o(enable_pending),
+      .enable_flow_o   (enable_flow),
+      .enable_base_o   (enable_base_o),
+      .enable_offset_o (enable_offset_o),
+      .enable_half_o   (enable_half),
+      .enable_channel_o(enable_channel),
+      .enable_profile_o(enable_profile)
+  );
+
+  // Formation slot: the commit, then the run start, then the enable. Only the RAM addresses
+  // follow the late commit, every flop array read is addressed from registers.
+  logic enable_slot;
+  logic f0_valid;
+
+  assign enable_slot = enable_pending && !start_busy_o;
+  assign enable_go   = enable_slot && !choose_i;
+  assign f0_valid    = choose_i || start_read_q || enable_slot;
+  assign f0_read     = choose_i || enable_go;
+  assign flow_read   = f0_read || start_read || table_read_go;
+
+
+  // RAM data of the cycle after a read, forwarded from a write in the read cycle or in this one.
+  // Each read address is compared with the write address on its own and the late commit picks
+  // among the results, so the RAM address net is no register's input.
   logic flow_collided_q;
   flow_word_t flow_collided_data_q;
   logic ideal_collided_q;
   ideal_word_t ideal_collided_data_q;
   flow_word_t start_word;
+  logic [FlowBits-1:0] read_flow;
+  logic flow_collided;
+  logic ideal_collided;
+
+  always_comb begin
+    read_flow      = enable_flow;
+    flow_collided  = flow_write_addr == enable_flow;
+    ideal_collided = ideal_write_addr == enable_flow;
+    if (start_read) begin
+      read_flow      = start_flow_q;
+      flow_collided  = flow_write_addr == start_flow_q;
+      ideal_collided = ideal_write_addr == start_flow_q;
+    end else if (table_read_go) begin
+      read_flow      = table_flow;
+      flow_collided  = flow_write_addr == table_flow;
+      ideal_collided = ideal_write_addr == table_flow;
+    end else if (choose_i) begin
+      read_flow      = choose_flow_i;
+      flow_collided  = flow_write_addr == choose_flow_i;
+      ideal_collided = ideal_write_addr == choose_flow_i;
+    end
+  end
+
+  assign flow_read_addr = read_flow;
 
   always_ff @(posedge clk_i) begin
-    read_flow_q           <= flow_read_addr;
-    flow_collided_q       <= flow_write && flow_write_addr == flow_read_addr;
+    flow_collided_q       <= flow_write && flow_collided;
     flow_collided_data_q  <= flow_write_data;
-    ideal_collided_q      <= ideal_write && ideal_write_addr == flow_read_addr;
+    ideal_collided_q      <= ideal_write && ideal_collided;
     ideal_collided_data_q <= ideal_write_data;
   end
 
   always_comb begin
-    if (table_write_go && table_flow_q == read_flow_q) start_word = table_word;
+    if (table_write_go && table_flow == start_read_flow_q) start_word = table_word;
     else if (flow_collided_q) start_word = flow_collided_data_q;
     else start_word = flow_read_data;
   end
 
-  // commit-cycle reads of the formation fields, and the due of the cell formed now
+  // fields of the selection's flow and the profile number of the slot
   delta_t f0_delta;
+  half_t f0_half;
   logic f0_paced;
-  cycle_t f0_paced_due;
-  cycle_t f0_due;
+  cycle_t f0_next_due;
   channel_t f0_channel;
   logic [ProfileBits-1:0] f0_profile;
-  spread_part_t f0_part_low;
-  spread_part_t f0_part_high;
-  form_fields_t f1_fields;
-  logic f1_valid_q;
-  logic [FlowBits-1:0] f1_flow_q;
+  logic [FlowBits-1:0] f0_profile_flow;
+  form_fields_t f2_fields_q;
+
+  assign f0_profile_flow = start_read_q ? start_read_flow_q : choose_flow_i;
 
   jtg_sched_fields #(
       .FLOWS_PER_PORT(FLOWS_PER_PORT)
@@ -279,65 +307,111 @@ module jtg_sched_form
       .sweep_flow_i   (sweep_flow_i),
       .start_i        (start_i),
       .free_beats_i   (free_beats_i),
-      .flow_i         (f0_flow),
-      .mode_i         (f0_mode),
+      .flow_i         (choose_flow_i),
       .commit_due_i   (choose_due_i),
-      .start_seed_i   (start_word.setup.seed),
-      .start_channel_i(start_word.setup.channel),
+      .profile_flow_i (f0_profile_flow),
       .table_write_i  (table_write_go),
-      .table_flow_i   (table_flow_q),
-      .table_seed_i   (table_setup_q.seed),
-      .table_channel_i(table_setup_q.channel),
-      .table_profile_i(table_setup_q.profile),
-      .write_i        (f1_valid_q),
-      .write_flow_i   (f1_flow_q),
-      .write_fields_i (f1_fields),
-      .spread_i       (profile_spread_i),
+      .table_flow_i   (table_flow),
+      .table_half_i   (table_half),
+      .table_channel_i(table_word.setup.channel),
+      .table_profile_i(table_word.setup.profile),
+      .write_i        (f2_fields_write),
+      .write_flow_i   (f2_flow_q),
+      .write_fields_i (f2_fields_q),
       .delta_o        (f0_delta),
+      .half_o         (f0_half),
       .paced_o        (f0_paced),
-      .paced_due_o    (f0_paced_due),
-      .due_o          (f0_due),
+      .paced_due_o    (paced_due_o),
+      .due_o          (f0_next_due),
       .channel_o      (f0_channel),
-      .profile_o      (f0_profile),
-      .part_low_o     (f0_part_low),
-      .part_high_o    (f0_part_high)
+      .profile_o      (f0_profile)
   );
 
-  assign enable_base_o     = enable_base_q;
-  assign enable_offset_o   = enable_offset_q;
   assign successor_delta_o = f0_delta;
   assign successor_paced_o = f0_paced;
-  assign paced_due_o       = f0_paced_due;
-  assign profile_read_o    = f0_valid;
-  assign profile_index_o   = f0_profile;
 
-  // F1: gap, delta and the successor's fields
-  form_mode_e f1_mode_q;
+  // the profile number is picked before the spread read and the profile RAM row
+  assign profile_read_o = f0_valid;
+  assign profile_index_o = (choose_i || start_read_q) ? f0_profile : enable_profile;
+
+  // slot operands, each read in parallel and picked by the late commit
+  half_t f0_start_half;
+  half_t f0_half_picked;
+  channel_t f0_channel_picked;
+
+  assign f0_start_half = next_half(seed_state(start_word.setup.seed));
+
+  always_comb begin
+    if (start_read_q) begin
+      f0_half_picked    = f0_start_half;
+      f0_channel_picked = start_word.setup.channel;
+    end else if (choose_i) begin
+      f0_half_picked    = f0_half;
+      f0_channel_picked = f0_channel;
+    end else begin
+      f0_half_picked    = enable_half;
+      f0_channel_picked = enable_channel;
+    end
+  end
+
+  // F1 registers. The mode is kept as one flag for each group of users to bound its fanout.
+  logic f0_next;
+  logic f0_enabled;
+  logic f1_drop_q;
+  logic f1_start_q;
+  logic f1_next_ideal_q;
+  logic f1_drop_ideal_q;
+  logic f1_start_ideal_q;
+  logic f1_restart_q;
+  logic f1_start_state_q;
+  logic f1_start_due_q;
+  logic f1_enable_due_sel_q;
+  logic f1_start_channel_q;
   cycle_t f1_due_q;
   logic f1_paced_q;
   cycle_t f1_enable_due_q;
   channel_t f1_channel_q;
-  spread_part_t f1_part_low_q;
-  spread_part_t f1_part_high_q;
+  half_t f1_half_q;
+  logic [GapIntBits-1:0] f1_spread_q;
   flow_word_t f1_start_word_q;
+
+  assign f0_next = choose_i && !stale_o;
+
+  always_comb begin
+    f0_enabled = 1'b1;
+    if (choose_i) begin
+      f0_enabled = !stale_o || enabled_o;
+    end else if (start_read_q) begin
+      f0_enabled = start_enabled;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f1_valid_q <= 1'b0;
     end else begin
-      f1_valid_q <= f0_valid && (f0_mode == FormNext || f0_enabled) && !flush_i;
+      f1_valid_q <= f0_valid && f0_enabled && !flush_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    f1_mode_q       <= f0_mode;
-    f1_flow_q       <= f0_flow;
-    f1_due_q        <= f0_due;
-    f1_paced_q      <= f0_paced && f0_mode == FormNext;
-    f1_enable_due_q <= enable_base_q + cycle_t'(enable_offset_q);
-    f1_channel_q    <= f0_channel;
-    f1_part_low_q   <= f0_part_low;
-    f1_part_high_q  <= f0_part_high;
+    f1_drop_q <= choose_i && stale_o;
+    f1_start_q <= start_read_q;
+    f1_next_ideal_q <= f0_next;
+    f1_drop_ideal_q <= choose_i && stale_o;
+    f1_start_ideal_q <= start_read_q;
+    f1_restart_q <= !f0_next;
+    f1_start_state_q <= start_read_q;
+    f1_start_due_q <= start_read_q;
+    f1_enable_due_sel_q <= !choose_i && !start_read_q;
+    f1_start_channel_q <= start_read_q;
+    f1_flow_q <= choose_i ? choose_flow_i : start_read_q ? start_read_flow_q : enable_flow;
+    f1_due_q <= stale_o ? choose_due_i : f0_next_due;
+    f1_paced_q <= f0_paced && f0_next;
+    f1_enable_due_q <= enable_base_o + cycle_t'(enable_offset_o);
+    f1_channel_q <= f0_channel_picked;
+    f1_half_q <= f0_half_picked;
+    f1_spread_q <= profile_spread_i;
     f1_start_word_q <= start_word;
   end
 
@@ -347,7 +421,7 @@ module jtg_sched_form
   // Only a write of the read cycle is forwarded. The write-back of F2 is never to the flow in
   // F1, and a table write in F1 kills the formation instead.
   always_comb begin
-    if (f1_mode_q == FormStart) f1_flow_word = f1_start_word_q;
+    if (f1_start_state_q) f1_flow_word = f1_start_word_q;
     else if (flow_collided_q) f1_flow_word = flow_collided_data_q;
     else f1_flow_word = flow_read_data;
     f1_ideal_word = ideal_collided_q ? ideal_collided_data_q : ideal_read_data;
@@ -356,41 +430,35 @@ module jtg_sched_form
   // ideal time and due of the cell formed now
   flow_setup_t f1_setup;
   flow_state_t f1_state;
-  logic f1_restart;
   ideal_t f1_ideal;
   cycle_t f1_due;
-  logic f1_given_back;
   seq_t f1_seq;
   seq_t f1_next_seq;
 
   assign f1_setup = f1_flow_word.setup;
   assign f1_state = f1_flow_word.state;
-  assign f1_restart = f1_mode_q != FormNext;
 
   // a number given back at the last stop is used again
-  assign f1_given_back = given_back_q[f1_flow_q];
   assign f1_seq = f1_given_back ? f1_state.next_seq - 1'b1 : f1_state.next_seq;
   assign f1_next_seq = f1_given_back ? f1_state.next_seq : f1_state.next_seq + 1'b1;
 
   always_comb begin
-    unique case (f1_mode_q)
-      FormNext: begin
-        f1_ideal = f1_paced_q ? {f1_due_q, FracBits'(0)} : f1_ideal_word.successor;
-        f1_due   = f1_due_q;
-      end
-      FormDrop: begin
-        f1_ideal = f1_ideal_word.current;
-        f1_due   = f1_due_q;
-      end
-      FormStart: begin
-        f1_ideal = {cycle_t'(f1_setup.offset), FracBits'(0)};
-        f1_due   = cycle_t'(f1_setup.offset);
-      end
-      default: begin
-        f1_ideal = {f1_enable_due_q, FracBits'(0)};
-        f1_due   = f1_enable_due_q;
-      end
-    endcase
+    if (f1_next_ideal_q) begin
+      f1_ideal = f1_paced_q ? {f1_due_q, FracBits'(0)} : f1_ideal_word.successor;
+    end else if (f1_drop_ideal_q) begin
+      f1_ideal = f1_ideal_word.current;
+    end else if (f1_start_ideal_q) begin
+      f1_ideal = {cycle_t'(f1_setup.offset), FracBits'(0)};
+    end else begin
+      f1_ideal = {f1_enable_due_q, FracBits'(0)};
+    end
+    if (f1_start_due_q) begin
+      f1_due = cycle_t'(f1_setup.offset);
+    end else if (f1_enable_due_sel_q) begin
+      f1_due = f1_enable_due_q;
+    end else begin
+      f1_due = f1_due_q;
+    end
   end
 
   // gap, delta and profile state of the cell formed now
@@ -401,18 +469,18 @@ module jtg_sched_form
   delta_t f1_delta;
 
   jtg_sched_gap u_gap (
-      .profile_i  (profile_i),
-      .restart_i  (f1_restart),
-      .state_i    (f1_state),
-      .seed_i     (f1_setup.seed),
-      .fraction_i (f1_ideal[FracBits-1:0]),
-      .part_low_i (f1_part_low_q),
-      .part_high_i(f1_part_high_q),
-      .gap_o      (f1_gap),
-      .delta_o    (f1_delta),
-      .ramp_sum_o (f1_ramp_sum),
-      .xorshift_o (f1_xorshift),
-      .position_o (f1_next_position)
+      .profile_i (profile_i),
+      .restart_i (f1_restart_q),
+      .state_i   (f1_state),
+      .seed_i    (f1_setup.seed),
+      .fraction_i(f1_ideal[FracBits-1:0]),
+      .half_i    (f1_half_q),
+      .spread_i  (f1_spread_q),
+      .gap_o     (f1_gap),
+      .delta_o   (f1_delta),
+      .ramp_sum_o(f1_ramp_sum),
+      .xorshift_o(f1_xorshift),
+      .position_o(f1_next_position)
   );
 
   // successor fields to the cell store
@@ -424,8 +492,8 @@ module jtg_sched_form
     f1_info.seq    = f1_seq;
   end
 
-  assign forming_o         = f1_valid_q && f1_mode_q != FormStart;
-  assign forming_drop_o    = f1_mode_q == FormDrop;
+  assign forming_o         = f1_valid_q && !f1_start_q;
+  assign forming_drop_o    = f1_drop_q;
   assign forming_flow_o    = f1_flow_q;
   assign forming_channel_o = f1_channel_q;
   assign forming_due_o     = f1_due;
@@ -434,18 +502,19 @@ module jtg_sched_form
   assign store_flow_o      = f1_flow_q;
   assign store_info_o      = f1_info;
 
-  // formation fields of the new cell, unless a table write to the flow takes them
+  // formation fields of the new cell, written from F2
+  form_fields_t f1_fields;
+
   always_comb begin
     f1_fields.delta   = f1_delta;
     f1_fields.half    = next_half(f1_xorshift);
     f1_fields.beats   = cell_beats(f1_info.length);
     f1_fields.paced   = profile_i.kind == ProfilePaced;
-    f1_fields.channel = (f1_mode_q == FormStart) ? f1_setup.channel : f1_channel_q;
+    f1_fields.channel = f1_start_channel_q ? f1_setup.channel : f1_channel_q;
   end
 
   // F2: placement, ramp clamp, ideal times and the write-back
   logic f2_start_q;
-  logic [FlowBits-1:0] f2_flow_q;
   channel_t f2_channel_q;
   cycle_t f2_due_q;
   flow_word_t f2_flow_word_q;
@@ -466,7 +535,7 @@ module jtg_sched_form
   end
 
   always_ff @(posedge clk_i) begin
-    f2_start_q                          <= f1_mode_q == FormStart;
+    f2_start_q                          <= f1_start_q;
     f2_flow_q                           <= f1_flow_q;
     f2_channel_q                        <= f1_fields.channel;
     f2_due_q                            <= f1_due;
@@ -482,7 +551,8 @@ module jtg_sched_form
     f2_ramp_sum_q                       <= f1_ramp_sum;
     f2_ramp_limit_q                     <= profile_i.gap_b;
     f2_ramp_falling_q                   <= profile_i.step[GapBits-1];
-    f2_kill_q                           <= table_write_go && table_flow_q == f1_flow_q;
+    f2_kill_q                           <= table_write_go && table_flow == f1_flow_q;
+    f2_fields_q                         <= f1_fields;
   end
 
   // Far cells go to the wheel and near ones to the holding set, a first cell of the run start
@@ -522,24 +592,11 @@ module jtg_sched_form
     f2_ramp = f2_ramp_limited ? f2_ramp_limit_q : f2_ramp_sum_q[GapBits-1:0];
   end
 
-  // Table writes take the write port when no write-back of another flow needs it. A write to
-  // the flow in F2 goes first and drops its write-back, because that cell was formed from the old
-  // entry and is stale. A write also waits while an enable is pending, because the enable holds
-  // one flow only and forms from the entry it wrote.
-  logic f2_write_back;
-
-  assign table_write_go = table_pending_q && table_write_q && !sweep_i && !enable_pending_q &&
-      (!f2_valid_q || table_flow_q == f2_flow_q);
-  assign f2_write_back = f2_valid_q && !f2_kill_q && !table_write_go;
-
-  always_comb begin
-    table_word.setup                = table_setup_q;
-    table_word.state.ramp_restart   = 1'b1;
-    table_word.state.next_seq       = table_word.setup.initial_seq;
-    table_word.state.burst_position = '0;
-    table_word.state.ramp_gap       = '0;
-    table_word.state.xorshift       = seed_state(table_setup_q.seed);
-  end
+  // A flow write to the flow in F2 goes first and drops its write-back, because that cell was
+  // formed from the old entry and is stale. The fields array still takes its delta, beats and
+  // paced bit, and the write's half and channel.
+  assign f2_write_back   = f2_valid_q && !f2_kill_q && !table_write_go;
+  assign f2_fields_write = f2_valid_q && !f2_kill_q;
 
   always_comb begin
     flow_write_data = f2_flow_word_q;
@@ -552,7 +609,7 @@ module jtg_sched_form
       flow_write_data = '0;
     end else if (table_write_go) begin
       flow_write      = 1'b1;
-      flow_write_addr = table_flow_q;
+      flow_write_addr = table_flow;
       flow_write_data = table_word;
     end else if (f2_valid_q) begin
       flow_write = !f2_kill_q;
@@ -584,161 +641,9 @@ module jtg_sched_form
     f2_successor_low[GapBits-1:0]
   };
 
-  // linked, stale and enable bits, each with its own write enables
-  logic drop;
-  logic unlink;
-  logic table_linked;
-  logic table_unreached;
-  logic enable_now;
-
-  // a flow the start has not formed yet takes the write from its entry
-  assign drop = choose_i && stale_o;
-  assign unlink = drop && !enabled_o;
-  assign table_linked = linked_q[table_flow_q];
-  assign table_unreached = start_busy_o && !(start_read_q && table_flow_q < start_read_flow_q);
-  assign enable_now = table_write_go && running_i && table_setup_q.enable && !table_linked &&
-      !table_unreached;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      linked_q <= '0;
-      stale_q  <= '0;
-      enable_q <= '0;
-    end else begin
-      if (flush_i) begin
-        linked_q <= '0;
-        stale_q  <= '0;
-      end else begin
-        if (table_write_go && table_linked) begin
-          stale_q[table_flow_q] <= 1'b1;
-        end
-        if (drop) begin
-          stale_q[choose_flow_i] <= 1'b0;
-        end
-        if (start_go && f0_enabled) begin
-          linked_q[f0_flow] <= 1'b1;
-        end
-        if (enable_now) begin
-          linked_q[table_flow_q] <= 1'b1;
-        end
-        if (unlink) begin
-          linked_q[choose_flow_i] <= 1'b0;
-        end
-      end
-      if (sweep_i) begin
-        enable_q[sweep_flow_i] <= 1'b0;
-      end else if (table_write_go) begin
-        enable_q[table_flow_q] <= table_setup_q.enable;
-      end
-    end
-  end
-
-  // numbers given back at stop
-  logic [FLOWS_PER_PORT-1:0] give_back;
-
-  always_comb begin
-    give_back = linked_q & ~stale_q;
-    if (f1_valid_q) begin
-      give_back[f1_flow_q] = 1'b0;
-    end
-    if (enable_pending_q) begin
-      give_back[enable_flow_q] = 1'b0;
-    end
-    if (f2_write_back) begin
-      give_back[f2_flow_q] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      given_back_q <= '0;
-    end else begin
-      if (flush_i) begin
-        given_back_q <= given_back_q | give_back;
-      end else if (f2_valid_q) begin
-        given_back_q[f2_flow_q] <= 1'b0;
-      end
-      if (table_write_go) begin
-        given_back_q[table_flow_q] <= 1'b0;
-      end
-      if (sweep_i) begin
-        given_back_q[sweep_flow_i] <= 1'b0;
-      end
-    end
-  end
-
-  // table operation and the enable it may start
-  logic table_read_q;
-  logic table_done_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      table_pending_q  <= 1'b0;
-      enable_pending_q <= 1'b0;
-      table_read_q     <= 1'b0;
-      table_done_q     <= 1'b0;
-    end else begin
-      if (table_i) begin
-        table_pending_q <= 1'b1;
-      end else if (table_write_go || table_read_go) begin
-        table_pending_q <= 1'b0;
-      end
-      if (enable_now) begin
-        enable_pending_q <= 1'b1;
-      end else if (enable_go || flush_i) begin
-        enable_pending_q <= 1'b0;
-      end
-      table_read_q <= table_read_go;
-      table_done_q <= table_write_go;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (table_i) begin
-      table_write_q <= table_write_i;
-      table_flow_q  <= table_flow_i;
-      table_setup_q <= table_setup_i;
-    end
-    if (enable_now) begin
-      enable_flow_q   <= table_flow_q;
-      enable_base_q   <= enable_base;
-      enable_offset_q <= table_setup_q.offset;
-    end
-  end
-
-  always_comb begin
-    table_data_o = '0;
-    table_data_o[0] = flow_read_data.setup.enable;
-    table_data_o[3:1] = flow_read_data.setup.channel;
-    table_data_o[9:4] = flow_read_data.setup.profile;
-    table_data_o[31:16] = flow_read_data.setup.tag;
-    table_data_o[WordBits+:SeqBits] = flow_read_data.setup.initial_seq;
-    table_data_o[2*WordBits+:18] = flow_read_data.setup.offset;
-    table_data_o[3*WordBits+:32] = flow_read_data.setup.seed;
-    table_data_o[4*WordBits+:SeqBits] = flow_read_data.state.next_seq - SeqBits'(given_back_q[table_flow_q]);
-    table_data_o[5*WordBits] = linked_q[table_flow_q];
-    if (!table_read_q) begin
-      table_data_o = '0;
-    end
-  end
-
-  assign table_done_o     = table_read_q || table_done_q;
-  assign zero_slip_o      = table_write_go;
-  assign zero_slip_flow_o = table_flow_q;
-
-  // a linked flow is never placed again, and the start never meets a commit
-  `JTG_ASSERT(NoDoubleLink, start_go && f0_enabled |-> !linked_q[f0_flow])
-  `JTG_ASSERT(StartAlone, start_busy_o |-> !choose_i)
-  `JTG_ASSERT(ChosenFlowLinked, choose_i |-> linked_q[choose_flow_i])
-  `JTG_ASSERT(TableNotBusy, table_i |-> !table_pending_q)
-  `JTG_ASSERT(EnableSoon, enable_pending_q && !start_busy_o |-> ##[0:2] !enable_pending_q)
   `JTG_ASSERT(StartReadsAlone, start_read |-> !f0_read)
-
-  // the bit is cleared when a cell is formed or the entry is written, and no commit is made
-  // while flushing
-  `JTG_ASSERT(NoChoiceInFlush, flush_i |-> !choose_i)
-  `JTG_ASSERT(ChosenNotGivenBack, choose_i |-> !given_back_q[choose_flow_i])
   `JTG_ASSERT(NoWriteBackInF1, f1_valid_q && f2_valid_q |-> f1_flow_q != f2_flow_q)
+  `JTG_ASSERT(CommitNotInF1, choose_i && f1_valid_q |-> f1_flow_q != choose_flow_i)
   `JTG_ASSERT(DeltaInRange, f1_valid_q |-> f1_delta <= delta_t'(1 << GapIntBits))
 
 endmodule

@@ -4,18 +4,18 @@ module jtg_sched_gap
   import jtg_pkg::*;
   import jtg_sched_pkg::*;
 (
-    input  profile_t                    profile_i,
-    input  logic                        restart_i,
-    input  flow_state_t                 state_i,
-    input  logic         [        31:0] seed_i,
-    input  logic         [FracBits-1:0] fraction_i,
-    input  spread_part_t                part_low_i,
-    input  spread_part_t                part_high_i,
-    output gap_t                        gap_o,
-    output delta_t                      delta_o,
-    output gap_sum_t                    ramp_sum_o,
-    output logic         [        31:0] xorshift_o,
-    output logic         [        15:0] position_o
+    input  profile_t                     profile_i,
+    input  logic                         restart_i,
+    input  flow_state_t                  state_i,
+    input  logic        [          31:0] seed_i,
+    input  logic        [  FracBits-1:0] fraction_i,
+    input  half_t                        half_i,
+    input  logic        [GapIntBits-1:0] spread_i,
+    output gap_t                         gap_o,
+    output delta_t                       delta_o,
+    output gap_sum_t                     ramp_sum_o,
+    output logic        [          31:0] xorshift_o,
+    output logic        [          15:0] position_o
 );
 
   // profile state
@@ -39,24 +39,24 @@ module jtg_sched_gap
     ramp_sum_o = {1'b0, ramp} + {profile_i.step[GapBits-1], profile_i.step};
   end
 
-  // each candidate gap has its own delta add, and the kind picks one
+  // The product of the registered half and spread is formed here, beside the RAM reads, and its
+  // rows join the carry-save sums of the random gap and its delta.
+  logic [HalfBits+GapIntBits-1:0] product;
   gap_sum_t random;
-  delta_t   delta_a;
-  delta_t   delta_b;
-  delta_t   delta_ramp;
-  delta_t   delta_random;
-  delta_t   delta_full;
+  delta_t delta_a;
+  delta_t delta_b;
+  delta_t delta_ramp;
+  delta_t delta_random;
+  delta_t delta_full;
+
+  assign product = half_i * spread_i;
 
   always_comb begin
-    random = gap_sum_t'(profile_i.gap_a) + (gap_sum_t'(part_low_i) << 8) +
-        (gap_sum_t'(part_high_i) << 16);
+    random = gap_sum_t'(profile_i.gap_a) + (gap_sum_t'(product) << 8);
     delta_a = gap_delta(fraction_i, gap_sum_t'(profile_i.gap_a));
     delta_b = gap_delta(fraction_i, gap_sum_t'(profile_i.gap_b));
     delta_ramp = gap_delta(fraction_i, gap_sum_t'(ramp));
-    delta_random = gap_delta(
-      fraction_i,
-      gap_sum_t'(profile_i.gap_a) + (gap_sum_t'(part_low_i) << 8) + (gap_sum_t'(part_high_i) << 16)
-    );
+    delta_random = gap_delta(fraction_i, gap_sum_t'(profile_i.gap_a) + (gap_sum_t'(product) << 8));
     delta_full = gap_delta(fraction_i, gap_sum_t'({GapBits{1'b1}}));
     unique case (profile_i.kind)
       ProfileOnOff: begin
@@ -83,6 +83,6 @@ module jtg_sched_gap
 
   assign unused = ^{profile_i.length, state_i.next_seq};
 
-  `JTG_ASSERT_STATIC(SpreadFits, $bits(spread_part_t) + 16 <= GapBits)
+  `JTG_ASSERT_STATIC(SpreadFits, HalfBits + GapIntBits + 8 <= GapBits)
 
 endmodule

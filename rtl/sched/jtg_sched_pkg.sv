@@ -47,12 +47,10 @@ package jtg_sched_pkg;
 
   typedef logic [DeltaBits-1:0] delta_t;
 
-  // gap sums with their carry, and the 8x16 partial products of the random spread
+  // gap sums with their carry
   localparam int unsigned GapSumBits = GapBits + 1;
-  localparam int unsigned SpreadPartBits = 24;
 
   typedef logic [GapSumBits-1:0] gap_sum_t;
-  typedef logic [SpreadPartBits-1:0] spread_part_t;
 
   // formation fields of a flow's linked cell, read in the commit cycle
   typedef struct packed {

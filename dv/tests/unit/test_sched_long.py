@@ -38,6 +38,7 @@ SOURCES = [
     "rtl/sched/jtg_sched_slip.sv",
     "rtl/sched/jtg_sched_gap.sv",
     "rtl/sched/jtg_sched_fields.sv",
+    "rtl/sched/jtg_sched_table.sv",
     "rtl/sched/jtg_sched_form.sv",
     "rtl/sched/jtg_sched_run.sv",
     "rtl/sched/jtg_sched_commit.sv",
