@@ -252,7 +252,8 @@ parameter range below names the other sets. ``test_top_rx_classes`` sends
        queues of one cell, dues two cycles apart, stops swept across a choice
        and across a drop, a channel emptied by a credit return while another
        cell of it falls due, entry writes of random gap flows swept over their
-       choices after an apply that widens the spread
+       choices after an apply that widens the spread, enables swept across a
+       ``tready`` stall and across a wait for credit
      - ``test_no_choice_in_the_cycle_after_a_drop``,
        ``test_enable_placed_after_choice_or_drop``,
        ``test_write_in_the_choice_cycle_comes_first``,
@@ -376,6 +377,22 @@ so the test holds for any scheduler that keeps the rule.
        and another random profile in the last eight. The issue cycle of the
        writes moves by one from run to run over eight cycles, and the traffic
        before them is the same in every run of a set.
+   * - ``EnablesBehindBackPressure``, ``EnablesWithoutCredit``,
+       ``EnablesBehindBothStalls``
+     - Both ports repeat an episode every 400 cycles. A 64-byte cell on
+       channel 1 presents its first beat in the episode's first cycle, a cell
+       on channel 3 is due one cycle later and a 128-byte cell on channel 2
+       three cycles later. The first test holds ``tready`` low for 24 cycles
+       from the first beat, so the second cell is chosen and waits while the
+       channel 2 cell is due. The second leaves ``tready`` high and channel 2
+       without credit until a return 22 cycles in. The third does both, with
+       the return 28 cycles in. In each episode an idle flow of channel 2 is
+       enabled by a write performed five cycles before to five cycles after the
+       stall's first cycle or the port's first choice after it, with start
+       offsets 0 and 12, 44 episodes a port. The enabled flow has a constant
+       profile on port 0 and a random one on port 1. Once its second cell
+       presents its first beat it is rewritten to a single-cell profile, so its
+       third cell is dropped and replaced. The fabric withholds every credit.
 
 The test counts the choices of the model's log that meet each hazard, and
 requires a least number of each: a choice from a wheel queue that offers three
@@ -400,6 +417,16 @@ written flow is chosen, which holds the write off by a cycle. There it requires
 writes one, two and three cycles after a choice of the written flow and two
 writes in a choice cycle of the other flow. Every cell formed before the apply
 must have a gap below 3.0 cycles, and some formed after it a wider one.
+
+The stall tests require an enable performed in every cycle of each sweep except
+those in which the port places a cell of another flow, where the rule holds the
+write off. On each port at least 16 enables must be performed while the channel
+2 cell is due and waits behind a full slot or a channel without credit, and in
+the third test at least 12 behind both. The enabled flow must send its initial
+sequence and the next one with its own tag and its profile's length, then the
+replacement with the rewritten initial sequence. After an enable aimed at the
+end of a stall the port's first choice must come in the cycle the stall
+predicts.
 
 Every flow write is given to the model by the cycle in which its ``TBL_CMD``
 write is accepted, and the model finds the cycle ``w`` in which it is performed

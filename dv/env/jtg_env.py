@@ -167,11 +167,13 @@ class JtgTest(uvm_test):
         await self.regs.table_write("TX_FLOW", flow, config.to_words()[:4])
         self.model.write_flow(flow, config)
 
-    async def timed_flow_write(self, flow: int, config: FlowConfig, at: int = None, written: list = None):
+    async def timed_flow_write(self, flow: int, config: FlowConfig, at: int = None, written: list = None,
+                               after=None):
         """A flow entry write with TBL_CMD issued in cycle at, given to the model by the cycle its TBL_CMD
         write is accepted. Returns the cycles of the issue, of that acceptance and of the first read of
         TBL_CMD that found it idle. With written, the data words last written, a word that has not
-        changed is not written again."""
+        changed is not written again. With after, a coroutine function awaited once the data words and
+        the index are written, TBL_CMD is issued as soon as it returns."""
         regs = self.regs
         for number, word in enumerate(config.to_words()[:4]):
             if written is None or written[number] != word:
@@ -183,6 +185,8 @@ class JtgTest(uvm_test):
             self.scoreboard.expect(self.cycle < at,
                                    f"flow {flow}: entry write wanted in cycle {at}, ready in {self.cycle}")
             await self.bench.wait_cycle(at)
+        if after is not None:
+            await after()
         issued = self.cycle
         self.bench.write_accept_cycles.clear()
         self.bench.write_data_cycles.clear()

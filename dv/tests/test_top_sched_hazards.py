@@ -807,3 +807,241 @@ class WritesAcrossASpreadApply(HazardTest):
         for text in self.first_differences():
             board.notes.append(f"first difference: {text}")
         await self.check_run(flows, full=list(flows), rewritten=list(victims))
+
+
+class StalledEnables(HazardTest):
+    """Enables of idle flows swept across a stall of a port or of one of its channels.
+
+    Both ports repeat an episode every PERIOD cycles, port 1 STAGGER cycles after port 0. In the
+    episode's first cycle t a 64-byte cell on channel 1 presents its first beat, a cell on channel 3
+    is due one cycle later and a 128-byte cell on channel 2 three cycles later. In each episode an
+    idle flow of channel 2 is enabled, with a write aimed at five cycles before to five after t or
+    the first choice after the stall, and with start offsets 0 and 12. Its first two cells come from
+    its own profile, constant on port 0 and random on port 1. Once its second cell presents its
+    first beat, the flow is rewritten to a single-cell profile, so the third cell is dropped and its
+    replacement ends the flow's traffic.
+    """
+
+    FABRIC = FabricSettings(withhold=1.0)
+    CYCLE_LIMIT = 50_000
+    MODE = None
+    PERIOD = 400
+    STAGGER = 200
+    FIRST = 200
+    SWEEP = range(-5, 6)
+    EDGES = ("start", "end")
+    START_OFFSETS = (0, 12)
+    CHANNEL = 2
+    STALL = 24
+    # first choice after the stall, from t
+    RESUME = dict(ready=STALL + 2, credit=24, both=30)
+    # credit return transfer, from t
+    RETURN_AT = dict(credit=22, both=28)
+    # the waiting cell, both cells of the enabled flow and the replacement of its third
+    RETURNED = 4
+    FULL_CREDIT = 4095
+    REWRITE_SEQ = 0x80
+    LENGTHS = (96, 160)
+    ONCE_LENGTH = 224
+    LEAST_WAITING = 16
+    LEAST_TOGETHER = 12
+
+    def episodes(self):
+        return [(offset, edge, aim) for offset in self.START_OFFSETS for edge in self.EDGES for aim in self.SWEEP]
+
+    def start_of(self, number, port):
+        return self.FIRST + number * self.PERIOD + port * self.STAGGER
+
+    def roles(self, port):
+        base = port * self.env.flows_per_port
+        return dict(x=base + 1, y=base + 2, w=base + 3)
+
+    def stalled(self, port, cycle):
+        offset = cycle - self.n0 - self.start_of(0, port)
+        return offset >= 0 and offset // self.PERIOD < len(self.episodes()) and offset % self.PERIOD < self.STALL
+
+    def enabled_entry(self, port, number, start_offset):
+        flow = port * self.env.flows_per_port + 8 + number
+        return flow, FlowConfig(enable=True, tag=flow, channel=self.CHANNEL, profile=2 + port,
+                                start_offset=start_offset, seed=0x2545_F491 + 977 * number,
+                                initial_seq=0x1000_0000 * (port + 1) + 0x100 * number)
+
+    async def presented(self, port, tag, seq, since):
+        """Waits for the first beat of a cell to be presented, scanning the monitor from index since."""
+        beats = self.bench.tx.first_beats[port]
+        give_up = self.cycle + self.PERIOD
+        while self.cycle < give_up:
+            while since < len(beats):
+                _, data = beats[since]
+                since += 1
+                if data & 0xFFFF == tag and (data >> 32) & 0xFFFF_FFFF == seq:
+                    return
+            await self.bench.wait_cycles(1)
+        self.scoreboard.error(f"port {port} tag {tag}: no first beat of seq {seq:#x} by cycle {self.cycle}")
+
+    async def scenario(self):
+        mode = self.MODE
+        profiles = [
+            Profile(length=64, a=cycles(self.PERIOD)),
+            Profile(length=128, a=cycles(self.PERIOD)),
+            Profile(length=self.LENGTHS[0], a=cycles(60)),
+            Profile(kind=KIND_RANDOM, length=self.LENGTHS[1], a=cycles(50), b=cycles(16)),
+            Profile(length=self.ONCE_LENGTH, a=ONCE),
+        ]
+        flows = {}
+        for port in range(2):
+            first = self.start_of(0, port)
+            roles = self.roles(port)
+            flows[roles["x"]] = FlowConfig(enable=True, tag=roles["x"], channel=1, profile=0, start_offset=first)
+            flows[roles["y"]] = FlowConfig(enable=True, tag=roles["y"], channel=3, profile=0, start_offset=first + 1)
+            flows[roles["w"]] = FlowConfig(enable=True, tag=roles["w"], channel=self.CHANNEL, profile=1,
+                                           start_offset=first + 3, initial_seq=0x7000_0000 + port)
+        await self.program(profiles, flows, credit=self.FULL_CREDIT)
+        if mode != "ready":
+            for port in range(2):
+                await self.set_credit(port, self.CHANNEL, 0)
+        board = self.scoreboard
+        n0 = await self.start_run()
+        if mode != "ready":
+            # the counters load zero at the start, and the ceiling then lets a return through
+            await self.bench.wait_cycle(self.start_fire + 2)
+            for port in range(2):
+                await self.write_credit_init(port, self.CHANNEL, self.RETURNED)
+            for number in range(len(self.episodes())):
+                for port in range(2):
+                    self.bench.credit.add(n0 + self.start_of(number, port) + self.RETURN_AT[mode], port,
+                                          self.CHANNEL, self.RETURNED)
+        if mode != "credit":
+            for port in range(2):
+                self.bench.tready_pattern[port] = lambda cycle, port=port: not self.stalled(port, cycle)
+
+        records = []
+        for number, (start_offset, edge, aim) in enumerate(self.episodes()):
+            for port in range(2):
+                t = n0 + self.start_of(number, port)
+                edge_cycle = t if edge == "start" else t + self.RESUME[mode]
+                flow, entry = self.enabled_entry(port, number, start_offset)
+                since = len(self.bench.tx.first_beats[port])
+                issued, accepted, idle = await self.timed_flow_write(
+                    flow, entry, at=edge_cycle + aim - self.command_lead())
+                rewrite = FlowConfig(enable=True, tag=flow, channel=self.CHANNEL, profile=4,
+                                     start_offset=start_offset, seed=entry.seed,
+                                     initial_seq=entry.initial_seq + self.REWRITE_SEQ)
+
+                async def second_cell(port=port, flow=flow, seq=entry.initial_seq + 1, since=since):
+                    await self.presented(port, flow, seq, since)
+
+                _, rewritten, rewrite_idle = await self.timed_flow_write(
+                    flow, rewrite, written=entry.to_words()[:4], after=second_cell)
+                flows[flow] = rewrite
+                records.append(dict(port=port, number=number, flow=flow, t=t, edge=edge, edge_cycle=edge_cycle,
+                                    start_offset=start_offset, entry=entry, accepted=accepted, idle=idle,
+                                    rewritten=rewritten, rewrite_idle=rewrite_idle))
+        await self.bench.wait_cycle(n0 + self.start_of(len(self.episodes()), 1))
+        await self.drain(stop_at=self.cycle + 20)
+        self.replay()
+        self.check_episodes(records)
+        for text in self.first_differences():
+            board.notes.append(f"first difference: {text}")
+        full = [flow for port in range(2) for flow in self.roles(port).values()]
+        await self.check_run(flows, full=full)
+
+    def check_episodes(self, records):
+        """Where each enable fell against the stall, what held the waiting cell then, and the cells of the
+        enabled flow."""
+        board = self.scoreboard
+        model = self.model
+        mode = self.MODE
+        cells = [cell for cell in model.sent] + [cell for _, cell in model.dropped]
+        met, blocked, waiting, together = {}, {}, {0: 0, 1: 0}, {0: 0, 1: 0}
+        for record in records:
+            port, flow, t = record["port"], record["flow"], record["t"]
+            where = f"port {port} episode {record['number']} ({record['edge']}, offset {record['start_offset']})"
+            performed = model.write_cycle(record["accepted"], flow)
+            board.expect(performed is not None and performed <= record["idle"],
+                         f"{where}: model performs the enable accepted in {record['accepted']} in {performed},"
+                         f" TBL_CMD found idle in {record['idle']}")
+            again = model.write_cycle(record["rewritten"], flow)
+            board.expect(again is not None and again <= record["rewrite_idle"],
+                         f"{where}: model performs the rewrite accepted in {record['rewritten']} in {again},"
+                         f" TBL_CMD found idle in {record['rewrite_idle']}")
+            if performed is None:
+                continue
+
+            # the sweep, leaving out cycles in which the port places a cell of another flow
+            key = (port, record["start_offset"], record["edge"])
+            met.setdefault(key, set()).add(performed - record["edge_cycle"])
+            placed = {cell.origin + cell.placed for cell in cells if cell.port == port and cell.flow != flow}
+            blocked.setdefault(key, set()).update(
+                aim for aim in self.SWEEP if record["edge_cycle"] + aim in placed)
+
+            # an enable aimed at the end leaves the stall as it was, so the port chooses again at that edge
+            if record["edge"] == "end":
+                later = [choice.cycle for choice in model.choices if choice.port == port and choice.cycle > t]
+                board.expect(later and min(later) == record["edge_cycle"],
+                             f"{where}: first choice after cycle {t} in {min(later, default=None)},"
+                             f" {record['edge_cycle']} wanted")
+
+            # the waiting cell of channel 2, and what held it when the enable was performed
+            role = self.roles(port)["w"]
+            held = [cell for cell in model.sent if cell.flow == role and cell.origin + cell.due == t + 3]
+            if not held:
+                board.error(f"{where}: the model sent no cell of flow {role} due in cycle {t + 3}")
+                continue
+            cell = held[0]
+            offered = cell.origin + cell.due - CHOICE_LEAD <= performed < cell.chosen
+            slot_full = any(other.port == port and other.chosen is not None and other.chosen <= performed
+                            and (other.first_present is None or other.first_present > performed) for other in cells)
+            no_credit = model.credits_at(performed, port)[self.CHANNEL] == 0
+            if offered and (slot_full if mode == "ready" else no_credit):
+                waiting[port] += 1
+            if offered and slot_full and no_credit:
+                together[port] += 1
+
+            # the enabled flow's own cells: tag, initial sequence, its profile's length, then the replacement
+            sent = [decode_header(cell["data"]) for cell in self.bench.tx.cells[port]]
+            own = [(header.seq, header.length, header.channel) for header in sent if header.tag == flow]
+            seq = record["entry"].initial_seq
+            length = self.LENGTHS[port]
+            wanted = [(seq, length, self.CHANNEL), (seq + 1, length, self.CHANNEL),
+                      (seq + self.REWRITE_SEQ, self.ONCE_LENGTH, self.CHANNEL)]
+            board.expect(own == wanted, f"{where}: flow {flow} sent (seq, length, channel) {own}, {wanted} wanted")
+
+        board.notes.append(f"enables performed (port, start offset, edge): cycles from the edge {met}")
+        board.notes.append(f"enables performed while the channel 2 cell waited behind the stall {waiting},"
+                           f" behind a full slot without credit {together}")
+        for key, found in met.items():
+            missing = [aim for aim in self.SWEEP if aim not in found and aim not in blocked[key]]
+            board.expect(not missing, f"{key}: enables met the edge at {sorted(found)}, {missing} missing")
+        for port, count in waiting.items():
+            board.expect(count >= self.LEAST_WAITING,
+                         f"port {port}: {count} enables while the cell waited, at least {self.LEAST_WAITING} wanted")
+            if mode == "both":
+                board.expect(together[port] >= self.LEAST_TOGETHER,
+                             f"port {port}: {together[port]} enables while the cell waited behind a full slot"
+                             f" without credit, at least {self.LEAST_TOGETHER} wanted")
+
+
+@pyuvm.test()
+class EnablesBehindBackPressure(StalledEnables):
+    """Enables swept across 24 cycles of tready low, in which the builder's slot holds a chosen cell."""
+
+    SEED = 31
+    MODE = "ready"
+
+
+@pyuvm.test()
+class EnablesWithoutCredit(StalledEnables):
+    """Enables swept across a wait of channel 2 without credit, with tready high."""
+
+    SEED = 37
+    MODE = "credit"
+
+
+@pyuvm.test()
+class EnablesBehindBothStalls(StalledEnables):
+    """Enables swept across 24 cycles of tready low on a channel without credit, whose return lets the
+    port choose again four cycles after its slot is free."""
+
+    SEED = 41
+    MODE = "both"
