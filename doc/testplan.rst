@@ -232,6 +232,10 @@ parameter range below names the other sets. ``test_top_rx_classes`` sends
        after a stop, slip counters and next sequence after an entry write
      -
      - ``test_top_table_paths``
+   * - Transmit flow reads within the table bound while both ports send back
+       to back above line rate and while ``tready`` is low for 300 cycles
+     -
+     - ``test_top_table_paths``
    * - Every ``ERR`` bit raised by its own cause, ``IRQ_STATUS``, ``irq_o``
        under each mask, write 1 to clear bit by bit
      -
@@ -725,6 +729,18 @@ Corner cases
        boundary and load cells before it that are due after it. Every first beat
        must be presented at its due or when the port frees, as in the other
        builder tests.
+   * - A transmit flow read while the port is saturated
+     - ``FlowReadsUnderLoad`` of ``test_top_table_paths`` asks port 0 for three
+       flows of 256-byte cells every 12.0 cycles and port 1 for three flows of
+       64-byte cells every 3.0 cycles, so both send back to back, which the test
+       requires over every read. Reads cycle through these flows, a slow flow
+       and a disabled entry of each port, and go on while port 0, then port 1,
+       then both hold ``tready`` low for 300 cycles with cells due and credit
+       left. No read of ``TBL_CMD`` accepted more than 257 cycles after the
+       command may find it busy, which allows the status one cycle. Words 0 to
+       3 must equal the entry, the next sequence one that the model's flow
+       shows between the command and the idle read, the linked bit 1 for the
+       slow flows and 0 for the disabled entries, and words 6 and 7 zero.
 
 Measured targets
 ----------------

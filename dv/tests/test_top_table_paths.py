@@ -138,3 +138,191 @@ class TablePaths(JtgTest):
         board.expect(slips == [0, 0, 0, 0], f"slip table of flow {flow} after an entry write: {slips}")
         words = await regs.table_read("TX_FLOW", flow, 6)
         board.expect(words[4] == 0x77 and words[5] == 0, f"next sequence and linked bit after an entry write: {words}")
+
+
+@pyuvm.test()
+class FlowReadsUnderLoad(JtgTest):
+    """Transmit flow reads while both ports are saturated with due cells, each against the table bound.
+
+    Port 0 carries three flows of 256-byte cells every 12.0 cycles and port 1 three flows of 64-byte
+    cells every 3.0 cycles, so each port is asked for twice its line rate and sends back to back.
+    Reads cycle through these flows, a slow flow and a disabled entry of each port. Then each port
+    in turn, and both together, hold tready low for 300 cycles while cells are due and credit is
+    left, and the reads go on.
+    """
+
+    CYCLE_LIMIT = 30_000
+    SEED = 31
+    BOUND = 256
+    # a read accepted in the cycle after the operation may still find the busy bit set
+    READ_LAG = 1
+    WORDS = 8
+    LOADED_FOR = 2000
+    STALL = 300
+    # no read is issued in the last cycles of a stall
+    LAST_READ = 120
+    SETTLE = 200
+
+    def flows(self):
+        side = self.env.flows_per_port
+        flows = {}
+        for number in range(3):
+            flows[number] = FlowConfig(enable=True, tag=number, channel=number, profile=0, start_offset=20 + number,
+                                       initial_seq=0x100 * number)
+            flows[side + number] = FlowConfig(enable=True, tag=side + number, channel=4 + number, profile=1,
+                                              start_offset=20 + number, initial_seq=0xFFFF_FFF0 + number)
+        flows[9] = FlowConfig(enable=True, tag=9, channel=5, profile=2, start_offset=40, initial_seq=0x55)
+        flows[side + 9] = FlowConfig(enable=True, tag=side + 9, channel=0, profile=2, start_offset=45,
+                                     initial_seq=0x8000_0000)
+        return flows
+
+    def idle_entries(self):
+        side = self.env.flows_per_port
+        return {
+            17: FlowConfig(enable=False, channel=6, profile=41, tag=0xBEEF, initial_seq=0x1234_5678,
+                           start_offset=0x2_ABCD, seed=0xCAFE_F00D),
+            side + 200: FlowConfig(enable=False, channel=7, profile=63, tag=0x7FFF, initial_seq=0xFFFF_FFFF,
+                                   start_offset=0x3_FFFF, seed=0xFFFF_FFFF),
+        }
+
+    async def timed_read(self, flow):
+        """A transmit flow read: the acceptance cycle of its TBL_CMD write, the busy reads, the words."""
+        regs = self.regs
+        bench = self.bench
+        await regs.write("TBL_INDEX", flow)
+        bench.write_accept_cycles.clear()
+        bench.write_data_cycles.clear()
+        await regs.write("TBL_CMD", regs.map.table("TX_FLOW"))
+        handshakes = [found[0] for found in (bench.write_accept_cycles, bench.write_data_cycles) if found]
+        accepted = max(handshakes, default=None)
+        busy = regs.map.mask("TBL_CMD", "BUSY")
+        polls = []
+        while True:
+            value, cycle = await regs.read_timed("TBL_CMD")
+            polls.append((cycle, bool(value & busy)))
+            if not value & busy or cycle > accepted + 4 * self.BOUND:
+                break
+        failed = bool(value & regs.map.mask("TBL_CMD", "ERROR"))
+        words = [await regs.read("TBL_DATA", index=number) for number in range(self.WORDS)]
+        return dict(flow=flow, accepted=accepted, polls=polls, failed=failed, words=words)
+
+    async def read_while(self, targets, until):
+        reads = []
+        number = 0
+        while self.cycle < until:
+            reads.append(await self.timed_read(targets[number % len(targets)]))
+            number += 1
+        return reads
+
+    def next_sequences(self, flow, first, last):
+        """The next sequences the model's flow shows from cycle first to cycle last."""
+        config = self.model.flows[flow].config
+        events = []
+        for cell in self.model.sent:
+            if cell.flow == flow:
+                events.append((cell.origin + cell.formed, (cell.seq + 1) & 0xFFFF_FFFF))
+                events.append((cell.chosen + 1, (cell.seq + 2) & 0xFFFF_FFFF))
+        events.sort()
+        shown = set()
+        current = config.initial_seq
+        for cycle, value in events:
+            if cycle > last:
+                break
+            if cycle <= first:
+                current = value
+            else:
+                shown.add(value)
+        return shown | {current}
+
+    async def scenario(self):
+        profiles = [
+            Profile(length=256, a=cycles(12)),
+            Profile(length=64, a=cycles(3)),
+            Profile(length=64, a=cycles(700)),
+        ]
+        await self.wait_init()
+        for index, profile in enumerate(profiles):
+            await self.write_profile(index, profile)
+        await self.apply_profiles()
+        flows = self.flows()
+        idle = self.idle_entries()
+        await self.setup_flows(flows, credit=64)
+        for flow, config in idle.items():
+            await self.write_flow(flow, config)
+        side = self.env.flows_per_port
+        targets = [0, side, 9, 17, 1, side + 1, side + 9, side + 200, 2, side + 2]
+        board = self.scoreboard
+
+        n0 = await self.start_run(lead=100)
+        await self.bench.wait_cycle(n0 + 100)
+        loaded = await self.read_while(targets, n0 + 100 + self.LOADED_FOR)
+
+        # tready low on port 0, then on port 1, then on both
+        stalls = []
+        for ports in ((0,), (1,), (0, 1)):
+            begin = self.cycle + 20
+            end = begin + self.STALL
+            for port in ports:
+                self.bench.tready_pattern[port] = lambda cycle, begin=begin, end=end: not begin <= cycle < end
+            await self.bench.wait_cycle(begin)
+            port_targets = [flow for flow in targets if flow // side in ports]
+            reads = await self.read_while(port_targets, end - self.LAST_READ)
+            stalls.append((ports, begin, end, reads))
+            await self.bench.wait_cycle(end + self.SETTLE)
+
+        await self.drain(stop_at=self.cycle + 20)
+        self.replay()
+        self.check_transmit()
+        entries = {**flows, **idle}
+        latencies = []
+        for phase, reads in [("loaded", loaded)] + [(f"ports {ports} stalled", reads) for ports, _, _, reads in stalls]:
+            for read in reads:
+                latencies.append(self.check_read(phase, read, entries))
+        board.notes.append(f"{len(latencies)} reads, longest from TBL_CMD to an idle read"
+                           f" {max(latencies, default=None)} cycles")
+
+        # back to back while loaded, and tready low through each read of a stall
+        accepted = [{cycle for record in self.bench.tx.cells[port] for cycle in record["cycles"]} for port in range(2)]
+        for read in loaded:
+            port = read["flow"] // side
+            gaps = [cycle for cycle in range(read["accepted"], read["polls"][-1][0]) if cycle not in accepted[port]]
+            board.expect(not gaps, f"flow {read['flow']} read in {read['accepted']}: port {port} idle in {gaps[:4]}")
+        for ports, begin, end, reads in stalls:
+            inside = [read for read in reads if begin <= read["accepted"] and read["polls"][-1][0] < end]
+            board.expect(len(inside) >= 2, f"ports {ports} stalled from {begin} to {end}: {len(inside)} reads"
+                                           f" inside the stall")
+            for port in ports:
+                waiting = [cell for cell in self.model.sent if cell.port == port and cell.origin + cell.due <= begin
+                           and (cell.chosen is None or cell.chosen >= end - 1)]
+                board.expect(len(waiting) >= 2, f"port {port}: {len(waiting)} cells due and waiting through the stall"
+                                                f" from {begin}")
+        await self.check_slips(list(flows))
+        await self.check_ports()
+        await self.check_credit_counts(exact=True)
+
+    def check_read(self, phase, read, entries):
+        board = self.scoreboard
+        flow = read["flow"]
+        where = f"{phase}: flow {flow} read accepted in {read['accepted']}"
+        late = [cycle for cycle, busy in read["polls"] if busy and cycle > read["accepted"] + self.BOUND + self.READ_LAG]
+        board.expect(not late, f"{where}: TBL_CMD busy in cycle {late[:1]}, {late[0] - read['accepted'] if late else 0}"
+                               f" cycles after it, bound {self.BOUND}")
+        board.expect(not read["failed"], f"{where}: TBL_CMD error")
+        words = read["words"]
+        config = entries[flow]
+        board.expect(words[:4] == config.to_words()[:4], f"{where}: W0 to W3 {[hex(word) for word in words[:4]]},"
+                                                         f" {[hex(word) for word in config.to_words()[:4]]} wanted")
+        idle = read["polls"][-1][0]
+        shown = self.next_sequences(flow, read["accepted"], idle) if config.enable else {config.initial_seq}
+        board.expect(words[4] in shown, f"{where}: next sequence {words[4]:#x}, model {sorted(shown)}")
+        if config.enable and config.profile == 2:
+            board.expect(words[5] == 1, f"{where}: linked bit {words[5]} of a flow whose cell waits in the wheel")
+        elif not config.enable:
+            board.expect(words[5] == 0, f"{where}: linked bit {words[5]} of a disabled flow")
+        board.expect(words[6:] == [0] * (self.WORDS - 6), f"{where}: unused words {words[6:]}")
+        return idle - read["accepted"]
+
+    async def check_slips(self, flows):
+        for flow in flows:
+            words = await self.regs.table_read("SLIP", flow, 4)
+            self.scoreboard.check_slips(flow, words, self.model)
