@@ -624,6 +624,79 @@ The formation arrays are flops because the successor's due and the multiply
 operands are needed in the commit cycle itself, and a RAM read issued from the
 registered selection returns one cycle too late.
 
+Next-pointer writes take a cycle of their own. The links unit registers the 19
+write requests (valid, entry and value of each port) at its input at the end of
+the cycle in which the writers issue them. In the next cycle it decodes the
+registered requests for every entry and writes the array at the end of that
+cycle. The writers' paths end at the request registers, and the 512-entry
+decode starts at a register.
+
+.. list-table:: Next-pointer write stages
+   :header-rows: 1
+   :widths: 16 60
+
+   * - Cycle
+     - Work
+   * - request ``t``
+     - a writer drives valid, entry and value, and the links unit registers
+       them. Reads of ``t`` do not see them
+   * - write ``t + 1``
+     - per entry, the hit and the or of the hitting values from the request
+       registers, giving the entry's next value. Reads of ``t + 1`` select from
+       the next values, and the array loads them at the end of ``t + 1``
+   * - ``t + 2`` on
+     - reads find the value in the array
+
+Both reads return an entry as it stands after the registered requests, which is
+the value that the entry's flops load at the end of the cycle. Each entry's next
+value is the or of the values of the requests that hit it, or the stored word
+when none does, and the two read multiplexers select from the next values rather
+than from the flops. A read in cycle ``t`` therefore returns every write
+requested up to ``t - 1`` and none requested in ``t``, which is what an array
+written at the end of the requesting cycle returns. Every read value is the same
+in every cycle, and with it every refill, walk step, placement and choice. The
+forward adds nothing to the path of the read address, which is still one
+512-way multiplexer, and the added depth lies on the data side, which starts at
+the request registers.
+
+.. list-table:: Next-pointer reads
+   :header-rows: 1
+   :widths: 16 30 40
+
+   * - Read
+     - Cycle and entry
+     - Write of the cycle before that it must see
+   * - refill (read 0)
+     - commit cycle ``c``, ``next[second]`` of the popped queue
+     - the merge or move of ``c - 1`` that linked behind the second while it
+       was the tail
+   * - migration walk (read 1)
+     - every cycle in which the walker holds a flow, ``next[walk flow]``
+     - the append of ``t - 1`` to the tail of the migrating list, when the
+       walker reaches the old tail in ``t``
+
+No reader needs a write of its own cycle. A refill pops a queue of three or more
+cells, whose second is not its tail, so no merge or move writes ``next[second]``
+in that cycle, and an assertion in the scheduler checks this. A walker that waits
+at the tail when a placement appends takes the appended flow from the placement
+itself. The single-writer assertion checks the requests at the unit's inputs.
+
+.. list-table:: Request registers of the links unit
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Reset
+   * - request valid
+     - 19
+     - cleared
+   * - request entry
+     - 19 x 9
+     - none
+   * - request value
+     - 19 x 9
+     - none
+
 The next pointers stay in flip-flops. One port's array of 512 x 9 bits with 19
 write ports and 2 read ports synthesizes to 73,297 cells, 4,608 of them
 flip-flops, and 10,053 um2, and meets the clock by 242.3 ps by the timing report
