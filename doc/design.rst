@@ -120,7 +120,8 @@ of the run state, so the scan copy RAMs take their address and enable
 straight from flops. The flag keeps the scan running past 2^47 cycles of one
 run, where a sign compare with the first slot would have stopped it.
 
-Each copy counts in four 12-bit segments. The carry into each segment is a
+Each copy counts in four 12-bit segments. The lowest segment counts in every
+cycle, so its carry is the constant 1. The carry into each segment above it is a
 register, set when every segment below it will be all ones in the next cycle,
 so no carry runs through more than one segment. The count that the consumers
 read is a second register loaded with the same value, so their fanout stays off

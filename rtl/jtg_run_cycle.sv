@@ -35,48 +35,54 @@ module jtg_run_cycle
   localparam steps_t LeadSteps = steps_of(LeadPadded);
   localparam steps_t LoadSteps = steps_of(LoadPadded);
 
+  `JTG_ASSERT_STATIC(SegmentsAboveLowest, Segments > 1)
+
   // The carries into the segments are registered, so no carry runs through more than one
-  // segment. The output is a register of its own, so the consumers' fanout stays off the count.
+  // segment. The lowest segment counts in every cycle, so its carry is a constant. The output is
+  // a register of its own, so the consumers' fanout stays off the count.
   padded_t count_q;
   padded_t count_d;
-  steps_t  step_q;
-  steps_t  step_d;
+  steps_t step;
+  logic [Segments-1:1] carry_q;
+  logic [Segments-1:1] carry_d;
   padded_t out_q;
+
+  assign step = {carry_q, 1'b1};
 
   always_comb begin
     logic below_full;
     for (int segment = 0; segment < Segments; segment++) begin
       count_d[segment*SegmentBits+:SegmentBits] = count_q[segment*SegmentBits+:SegmentBits] +
-          segment_t'(step_q[segment]);
+          segment_t'(step[segment]);
     end
     below_full = 1'b1;
-    for (int segment = 0; segment < Segments; segment++) begin
-      step_d[segment] = below_full;
-      below_full = below_full && (step_q[segment] ?
+    for (int segment = 0; segment < Segments - 1; segment++) begin
+      below_full = below_full && (step[segment] ?
           count_q[segment*SegmentBits+:SegmentBits] == segment_t'('1) - 1'b1 :
           &count_q[segment*SegmentBits+:SegmentBits]);
+      carry_d[segment+1] = below_full;
     end
     if (start_i) begin
       count_d = LoadPadded;
-      step_d  = LoadSteps;
+      carry_d = LoadSteps[Segments-1:1];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= LeadPadded;
-      step_q  <= LeadSteps;
+      carry_q <= LeadSteps[Segments-1:1];
       out_q   <= LeadPadded;
     end else begin
       count_q <= count_d;
-      step_q  <= step_d;
+      carry_q <= carry_d;
       out_q   <= count_d;
     end
   end
 
   assign count_o = out_q[CycleBits-1:0];
 
-  `JTG_ASSERT(StepsMatchCount, step_q == steps_of(count_q))
+  `JTG_ASSERT(StepsMatchCount, step == steps_of(count_q))
   `JTG_ASSERT(OutputMatchesCount, out_q == count_q)
 
 endmodule

@@ -144,7 +144,8 @@ def signed64(value: int) -> int:
 
 
 def set_count(counter, value: int):
-    """Writes a run cycle copy: its count, its output register and its segment carries."""
+    """Writes a run cycle copy: its count, its output register and the carries into the
+    segments above the lowest, whose carry is a constant."""
     value &= MASK48
     counter.count_q.value = value
     counter.out_q.value = value
@@ -153,7 +154,7 @@ def set_count(counter, value: int):
         if below_full:
             steps |= 1 << segment
         below_full = below_full and ((value >> (12 * segment)) & 0xFFF) == 0xFFF
-    counter.step_q.value = steps
+    counter.carry_q.value = steps >> 1
 
 
 # testbench
