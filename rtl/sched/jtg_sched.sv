@@ -40,8 +40,7 @@ module jtg_sched
     output table_rsp_t                       table_rsp_o
 );
 
-  localparam int unsigned SweepCycles = (FLOWS_PER_PORT > NumProfiles) ? FLOWS_PER_PORT : NumProfiles;
-  localparam int unsigned SweepBits = $clog2(SweepCycles + 1);
+  localparam int unsigned SweepBits = sweep_bits(FLOWS_PER_PORT);
   localparam int unsigned WheelLinks = 4;
   localparam int unsigned MoveLinks = HoldingEntries + 1;
   localparam int unsigned LinkWrites = WheelLinks + NumChannels + MoveLinks;

@@ -17,6 +17,15 @@ package jtg_sched_pkg;
   // flush waits for the formation pipeline to drain
   localparam int unsigned FlushDrainCycles = 6;
 
+  // initialization sweep over the flow and profile tables, and its counter width
+  function automatic int unsigned sweep_cycles(int unsigned flows_per_port);
+    return (flows_per_port > NumProfiles) ? flows_per_port : NumProfiles;
+  endfunction
+
+  function automatic int unsigned sweep_bits(int unsigned flows_per_port);
+    return $clog2(sweep_cycles(flows_per_port) + 1);
+  endfunction
+
   // items of the order stage: queue heads, holding entries and the cells being placed
   localparam int unsigned ItemWheel = 0;
   localparam int unsigned ItemLate = NumChannels;

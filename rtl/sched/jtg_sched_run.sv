@@ -5,9 +5,8 @@ module jtg_sched_run
   import jtg_sched_pkg::*;
 #(
     parameter int unsigned FLOWS_PER_PORT = 512,
-    localparam int unsigned SweepCycles = (FLOWS_PER_PORT > NumProfiles) ? FLOWS_PER_PORT :
-        NumProfiles,
-    localparam int unsigned SweepBits = $clog2(SweepCycles + 1)
+    localparam int unsigned SweepCycles = sweep_cycles(FLOWS_PER_PORT),
+    localparam int unsigned SweepBits = sweep_bits(FLOWS_PER_PORT)
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
