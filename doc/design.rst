@@ -279,8 +279,10 @@ The rows above apply to the queue as the pop leaves it. A merge into a queue who
 last cell is popped in that cycle therefore loads both head positions from the
 slot word, and a move into a late queue whose last cell is popped loads the head
 from the holding entry. When a refill reads
-``next[second]`` in the cycle a merge or move writes that pointer (the second is
-the tail), the read takes the written value. A move into an empty late queue in
+``next[second]`` in the cycle after a merge or move wrote that pointer (the
+second was the tail), the read takes the written value. No merge or move writes
+``next[second]`` in the refill's own cycle, because a refill pops a queue of
+three or more cells, whose second is not its tail. A move into an empty late queue in
 the cycle the choice commits that same cell (the holding entry was selected as the
 channel's late head) removes the entry and leaves the late queue empty. The due
 store is written in F2 and read by refills. A refill that reads the address being
@@ -681,6 +683,9 @@ cells, whose second is not its tail, so no merge or move writes ``next[second]``
 in that cycle, and an assertion in the scheduler checks this. A walker that waits
 at the tail when a placement appends takes the appended flow from the placement
 itself. The single-writer assertion checks the requests at the unit's inputs.
+A reset clears the request valid bits, so a request of the cycle before the
+reset is not written, which no read can see because every list is empty after a
+reset.
 
 .. list-table:: Request registers of the links unit
    :header-rows: 1
@@ -822,8 +827,8 @@ of wheel queue 3, whose second is present. The order stage of ``c`` already uses
 the second, so channel 3 can be chosen again in ``c + 2``. The refill reads
 ``next[second]`` and the due store in ``c`` and loads the new second at the end
 of ``c + 1``, in time for the order stage of ``c + 2`` and a further pop in
-``c + 4``. If a merge in ``c`` links behind the second, the read takes the merge
-head.
+``c + 4``. If a merge in ``c - 1`` linked behind the second, the read takes the
+merge head.
 
 A merge into an empty queue in the choice cycle. The merge registers of ``c``
 carry slot ``c + 4``. The order stage of ``c`` uses the merge head as the wheel
