@@ -15,10 +15,29 @@ module jtg_sched_links #(
     output logic [ READS-1:0][FlowBits-1:0] read_next_o
 );
 
-  logic [FlowBits-1:0] next_q[FLOWS];
+  // write requests, decoded in the cycle after they arrive
+  logic [WRITES-1:0] write_q;
+  logic [WRITES-1:0][FlowBits-1:0] write_flow_q;
+  logic [WRITES-1:0][FlowBits-1:0] write_next_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= '0;
+    end else begin
+      write_q <= write_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    write_flow_q <= write_flow_i;
+    write_next_q <= write_next_i;
+  end
 
   // List contents are data, so they are not reset. At most one port writes an entry in a
   // cycle, so the written value is an or of the hitting ports rather than a priority chain.
+  logic [FlowBits-1:0] next_q[FLOWS];
+  logic [FlowBits-1:0] next_d[FLOWS];
+
   for (genvar flow = 0; flow < FLOWS; flow ++) begin : g_entry
     logic                hit;
     logic [FlowBits-1:0] value;
@@ -27,12 +46,14 @@ module jtg_sched_links #(
       hit   = 1'b0;
       value = '0;
       for (int port = 0; port < WRITES; port++) begin
-        if (write_i[port] && write_flow_i[port] == FlowBits'(flow)) begin
+        if (write_q[port] && write_flow_q[port] == FlowBits'(flow)) begin
           hit   = 1'b1;
-          value = value | write_next_i[port];
+          value = value | write_next_q[port];
         end
       end
     end
+
+    assign next_d[flow] = hit ? value : next_q[flow];
 
     always_ff @(posedge clk_i) begin
       if (hit) begin
@@ -41,8 +62,10 @@ module jtg_sched_links #(
     end
   end
 
+  // Reads select from the entries' next values, so a write requested in the cycle before is
+  // seen as if the array had taken it then. The read address keeps its one multiplexer.
   for (genvar port = 0; port < READS; port++) begin : g_read
-    assign read_next_o[port] = next_q[read_flow_i[port]];
+    assign read_next_o[port] = next_d[read_flow_i[port]];
   end
 
   // two ports never write the same entry in one cycle
