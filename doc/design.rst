@@ -237,7 +237,10 @@ those of the range it fills, so each copy sees at most one read and one write a
 cycle, and the write goes to both copies of its range. The scanner frees a slot
 by clearing its live bit, not by a write. Two appends to one slot in consecutive
 cycles are chained by forwarding: the second takes the first one's write data in
-place of the read data, which is one cycle old.
+place of the read data, which is one cycle old. The address compare of that
+forward is made in the read cycle, against the write of that cycle, and
+registered, so the word select that feeds the slot write and the link write
+starts at a flop.
 
 Each queue also keeps its size class, one of empty, one cell, two cells and three
 or more. A queue has two cells when its second is its tail, which is tested when
@@ -658,9 +661,10 @@ than from the flops. A read in cycle ``t`` therefore returns every write
 requested up to ``t - 1`` and none requested in ``t``, which is what an array
 written at the end of the requesting cycle returns. Every read value is the same
 in every cycle, and with it every refill, walk step, placement and choice. The
-forward adds nothing to the path of the read address, which is still one
-512-way multiplexer, and the added depth lies on the data side, which starts at
-the request registers.
+read address still passes through one 512-way multiplexer, without a compare
+against the requests. Its leaves are the next values, which synthesis merges
+into the first level of the multiplexer, and the decode and the or of the
+requests lie on the data side, which starts at the request registers.
 
 .. list-table:: Next-pointer reads
    :header-rows: 1
@@ -704,10 +708,17 @@ reset.
      - none
 
 The next pointers stay in flip-flops. One port's array of 512 x 9 bits with 19
-write ports and 2 read ports synthesizes to 73,297 cells, 4,608 of them
-flip-flops, and 10,053 um2, and meets the clock by 242.3 ps by the timing report
-and by 10.9 ps by the estimate (``make synth-unit UNIT=jtg_sched_links`` at the
-default size, on the RTL of d0ff360). No RAM organization of
+write ports and 2 read ports synthesizes to 76,757 cells, 4,969 of them
+flip-flops, and 10,241 um2 (``make synth-unit UNIT=jtg_sched_links`` at the
+default size, on the RTL of 9cfb7be). Its worst path runs from a read address
+at the unit's input to the read data at its output, through both port budgets,
+and meets the clock by 190.3 ps by the timing report and by 2.7 ps by the
+estimate. The decode of the registered requests into the array meets it by
+1,479 ps by the estimate. Within the scheduler the read address of a refill
+arrives late, from the commit's pop, and that path misses in unit synthesis
+(``make synth-unit UNIT=jtg_sched``, same RTL) by 56 ps at the due store's read
+address and by 106 ps at the queues' refill register. The next values merged
+into the multiplexer cost that path about 20 ps. No RAM organization of
 the PDK's one-read one-write register files takes its writes. A scanned fine
 slot brings up to eight channel lists in one cycle, and each list that joins a
 queue of two or more cells writes ``next[tail]`` of its own queue, so eight
