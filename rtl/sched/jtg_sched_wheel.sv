@@ -234,12 +234,29 @@ module jtg_sched_wheel
   slot_word_t place_word;
   slot_word_t place_word_new;
   logic [RangeBits-1:0] place_range_q;
+  logic place_chain_q;
+  logic place_chain;
+
+  // A placement whose slot is written in its read cycle takes the written word a cycle later.
+  // The address compare is registered, so the word select that feeds the link and range writes
+  // starts at a flop.
+  assign place_chain = range_write[place_due_i[FineSlotBits-1:RangeSlotBits]] &&
+      range_write_addr[place_due_i[FineSlotBits-1:RangeSlotBits]] ==
+      place_due_i[RangeSlotBits-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       place_fine_q <= 1'b0;
     end else begin
       place_fine_q <= place_fine && !clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      place_chain_q <= 1'b0;
+    end else begin
+      place_chain_q <= place_chain;
     end
   end
 
@@ -252,8 +269,7 @@ module jtg_sched_wheel
   end
 
   always_comb begin
-    if (last_write_q[place_range_q] &&
-        last_write_addr_q[place_range_q] == place_slot_q[RangeSlotBits-1:0]) begin
+    if (place_chain_q) begin
       place_word = last_write_data_q[place_range_q];
     end else if (place_live_q) begin
       place_word = range_place_data[place_range_q];
@@ -277,11 +293,15 @@ module jtg_sched_wheel
   slot_word_t migrate_word;
   slot_word_t migrate_word_new;
   logic [RangeBits-1:0] migrate_range;
+  logic migrate_chain;
+  logic migrate_chain_q;
 
   assign migrate_range = migrate_block_q[RangeBits-1:0];
+  assign migrate_chain = range_write[migrate_range] &&
+      range_write_addr[migrate_range] == info_read_data.slot;
 
   always_comb begin
-    if (last_write_q[migrate_range] && last_write_addr_q[migrate_range] == migrate_slot_q) begin
+    if (migrate_chain_q) begin
       migrate_word = last_write_data_q[migrate_range];
     end else if (migrate_live_q) begin
       migrate_word = range_place_data[migrate_range];
@@ -559,6 +579,7 @@ module jtg_sched_wheel
     migrate_flow_q      <= migrate_info_flow_q;
     migrate_channel_q   <= info_read_data.channel;
     migrate_slot_q      <= info_read_data.slot;
+    migrate_chain_q     <= migrate_chain;
     migrate_live_q      <= fine_live_q[migrate_fine_slot];
   end
 
@@ -624,6 +645,12 @@ module jtg_sched_wheel
                                                                      CoarseReachBlocks))
   `JTG_ASSERT(CoarseNotMigrating,
               place_coarse && migrate_active_q |-> place_block != migrate_block_q)
+  `JTG_ASSERT(
+      PlaceChainInStep,
+      place_chain_q == (last_write_q[place_range_q] && last_write_addr_q[place_range_q] == place_slot_q[RangeSlotBits-1:0]))
+  `JTG_ASSERT(
+      MigrateChainInStep,
+      migrate_fine_q |-> migrate_chain_q == (last_write_q[migrate_range] && last_write_addr_q[migrate_range] == migrate_slot_q))
   `JTG_ASSERT(OneRangeWriter, !(place_fine_q && migrate_fine_q && place_range_q == migrate_range))
   `JTG_ASSERT(MigrationStartsSoon, migrate_pending_q |-> ##[0:3] !migrate_pending_q)
   `JTG_ASSERT(MigrationBeforeScan, scan_q && (migrate_active_q || migrate_pending_q) |-> block_lt(
