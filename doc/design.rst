@@ -118,7 +118,8 @@ of the run state, so the scan copy RAMs take their address and enable
 straight from flops. The flag keeps the scan running past 2^47 cycles of one
 run, where a sign compare with the first slot would have stopped it.
 
-Each copy counts in four 12-bit segments. The carry into each segment is a
+Each copy counts in four 12-bit segments. The lowest segment counts in every
+cycle, so its carry is the constant 1. The carry into each segment above it is a
 register, set when every segment below it will be all ones in the next cycle,
 so no carry runs through more than one segment. The count that the consumers
 read is a second register loaded with the same value, so their fanout stays off
@@ -235,7 +236,10 @@ those of the range it fills, so each copy sees at most one read and one write a
 cycle, and the write goes to both copies of its range. The scanner frees a slot
 by clearing its live bit, not by a write. Two appends to one slot in consecutive
 cycles are chained by forwarding: the second takes the first one's write data in
-place of the read data, which is one cycle old.
+place of the read data, which is one cycle old. The address compare of that
+forward is made in the read cycle, against the write of that cycle, and
+registered, so the word select that feeds the slot write and the link write
+starts at a flop.
 
 Each queue also keeps its size class, one of empty, one cell, two cells and three
 or more. A queue has two cells when its second is its tail, which is tested when
@@ -277,8 +281,10 @@ The rows above apply to the queue as the pop leaves it. A merge into a queue who
 last cell is popped in that cycle therefore loads both head positions from the
 slot word, and a move into a late queue whose last cell is popped loads the head
 from the holding entry. When a refill reads
-``next[second]`` in the cycle a merge or move writes that pointer (the second is
-the tail), the read takes the written value. A move into an empty late queue in
+``next[second]`` in the cycle after a merge or move wrote that pointer (the
+second was the tail), the read takes the written value. No merge or move writes
+``next[second]`` in the refill's own cycle, because a refill pops a queue of
+three or more cells, whose second is not its tail. A move into an empty late queue in
 the cycle the choice commits that same cell (the holding entry was selected as the
 channel's late head) removes the entry and leaves the late queue empty. The due
 store is written in F2 and read by refills. A refill that reads the address being
@@ -752,11 +758,95 @@ The formation arrays are flops because the successor's due and the multiply
 operands are needed in the commit cycle itself, and a RAM read issued from the
 registered selection returns one cycle too late.
 
+Next-pointer writes take a cycle of their own. The links unit registers the 19
+write requests (valid, entry and value of each port) at its input at the end of
+the cycle in which the writers issue them. In the next cycle it decodes the
+registered requests for every entry and writes the array at the end of that
+cycle. The writers' paths end at the request registers, and the 512-entry
+decode starts at a register.
+
+.. list-table:: Next-pointer write stages
+   :header-rows: 1
+   :widths: 16 60
+
+   * - Cycle
+     - Work
+   * - request ``t``
+     - a writer drives valid, entry and value, and the links unit registers
+       them. Reads of ``t`` do not see them
+   * - write ``t + 1``
+     - per entry, the hit and the or of the hitting values from the request
+       registers, giving the entry's next value. Reads of ``t + 1`` select from
+       the next values, and the array loads them at the end of ``t + 1``
+   * - ``t + 2`` on
+     - reads find the value in the array
+
+Both reads return an entry as it stands after the registered requests, which is
+the value that the entry's flops load at the end of the cycle. Each entry's next
+value is the or of the values of the requests that hit it, or the stored word
+when none does, and the two read multiplexers select from the next values rather
+than from the flops. A read in cycle ``t`` therefore returns every write
+requested up to ``t - 1`` and none requested in ``t``, which is what an array
+written at the end of the requesting cycle returns. Every read value is the same
+in every cycle, and with it every refill, walk step, placement and choice. The
+read address still passes through one 512-way multiplexer, without a compare
+against the requests. Its leaves are the next values, which synthesis merges
+into the first level of the multiplexer, and the decode and the or of the
+requests lie on the data side, which starts at the request registers.
+
+.. list-table:: Next-pointer reads
+   :header-rows: 1
+   :widths: 16 30 40
+
+   * - Read
+     - Cycle and entry
+     - Write of the cycle before that it must see
+   * - refill (read 0)
+     - commit cycle ``c``, ``next[second]`` of the popped queue
+     - the merge or move of ``c - 1`` that linked behind the second while it
+       was the tail
+   * - migration walk (read 1)
+     - every cycle in which the walker holds a flow, ``next[walk flow]``
+     - the append of ``t - 1`` to the tail of the migrating list, when the
+       walker reaches the old tail in ``t``
+
+No reader needs a write of its own cycle. A refill pops a queue of three or more
+cells, whose second is not its tail, so no merge or move writes ``next[second]``
+in that cycle, and an assertion in the scheduler checks this. A walker that waits
+at the tail when a placement appends takes the appended flow from the placement
+itself. The single-writer assertion checks the requests at the unit's inputs.
+A reset clears the request valid bits, so a request of the cycle before the
+reset is not written, which no read can see because every list is empty after a
+reset.
+
+.. list-table:: Request registers of the links unit
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Reset
+   * - request valid
+     - 19
+     - cleared
+   * - request entry
+     - 19 x 9
+     - none
+   * - request value
+     - 19 x 9
+     - none
+
 The next pointers stay in flip-flops. One port's array of 512 x 9 bits with 19
-write ports and 2 read ports synthesizes to 73,297 cells, 4,608 of them
-flip-flops, and 10,053 um2, and meets the clock by 242.3 ps by the timing report
-and by 10.9 ps by the estimate (``make synth-unit UNIT=jtg_sched_links`` at the
-default size, on the RTL of d0ff360). No RAM organization of
+write ports and 2 read ports synthesizes to 76,757 cells, 4,969 of them
+flip-flops, and 10,241 um2 (``make synth-unit UNIT=jtg_sched_links`` at the
+default size, on the RTL of 9cfb7be). Its worst path runs from a read address
+at the unit's input to the read data at its output, through both port budgets,
+and meets the clock by 190.3 ps by the timing report and by 2.7 ps by the
+estimate. The decode of the registered requests into the array meets it by
+1,479 ps by the estimate. Within the scheduler the read address of a refill
+arrives late, from the commit's pop, and that path misses in unit synthesis
+(``make synth-unit UNIT=jtg_sched``, same RTL) by 56 ps at the due store's read
+address and by 106 ps at the queues' refill register. The next values merged
+into the multiplexer cost that path about 20 ps. No RAM organization of
 the PDK's one-read one-write register files takes its writes. A scanned fine
 slot brings up to eight channel lists in one cycle, and each list that joins a
 queue of two or more cells writes ``next[tail]`` of its own queue, so eight
@@ -876,8 +966,8 @@ of wheel queue 3, whose second is present. The order stage of ``c`` already uses
 the second, so channel 3 can be chosen again in ``c + 2``. The refill reads
 ``next[second]`` and the due store in ``c`` and loads the new second at the end
 of ``c + 1``, in time for the order stage of ``c + 2`` and a further pop in
-``c + 4``. If a merge in ``c`` links behind the second, the read takes the merge
-head.
+``c + 4``. If a merge in ``c - 1`` linked behind the second, the read takes the
+merge head.
 
 A merge into an empty queue in the choice cycle. The merge registers of ``c``
 carry slot ``c + 4``. The order stage of ``c`` uses the merge head as the wheel
