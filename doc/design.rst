@@ -145,8 +145,9 @@ Pipeline
      - ``c - 2``
      - ``lt[i][k]`` (due of item ``i`` below due of item ``k``) for the 26 items,
        and per item the eligibility bits ``due <= now + 3`` and ``due <= now + 4``
-     - 48-bit compare of two registers, or a three-operand compare against the
-       successor's due after the delta read
+     - 48-bit compare of two registers, or a three-operand compare of a sum of
+       registers. The outcomes with and without a commit are compared in
+       parallel and the commit picks one in front of each register
    * - select
      - ``c - 1``
      - selection record: item index, flow, channel, source, due, valid
@@ -157,7 +158,9 @@ Pipeline
      - consume, pops, drop and replacement flags, stale and linked updates,
        successor due, paced due, two 8x16 partial products of the random gap.
        RAM reads issued
-     - 512-entry flop array reads, 64-entry profile mux, 8x16 multiply
+     - 512-entry flop array reads, 64-entry profile mux, 8x16 multiply. The
+       commit itself is two gates from ``quiesce`` and ``desc_ready`` and
+       drives only final selects
    * - F1
      - ``c + 1``
      - gap ``G_{j+1}``, ideal ``I_{j+2}``, due ``D_{j+2}`` and its delta, next
@@ -297,7 +300,9 @@ for a commit in ``t + 2``, and compares every pair. The 26 items are:
   without a merge),
 * eight late heads, each the second if the commit of cycle ``t`` pops its head,
   otherwise the head,
-* the six holding entries,
+* the six holding entries as they stand in ``t + 1``. The entry that a placement
+  of cycle ``t`` takes carries the due of the cell placed in ``t``, and every
+  other entry its own due (see Select stage),
 * the cell placed in cycle ``t`` (its record was registered in ``t - 1``),
 * the cell placed in ``t + 1`` (the successor or replacement of the commit of
   ``t - 1``, or an enabled flow's first cell),
@@ -310,10 +315,52 @@ for a commit in ``t + 2``, and compares every pair. The 26 items are:
   the end of ``t`` for the select stage of ``t + 1``.
 
 A merge in ``t + 1`` carries due ``t + 5`` and cannot be offered in ``t + 2``, so it
-is left out. The pop selects and the commit flag are registers or one gate from registers, so
-the stage is a 2:1 mux in front of each compare. The successor's due is not yet a
-register in cycle ``t``. Its compares are made as three-operand compares, a 3:2
-compressor on ``D_j``, ``delta_j`` and the negated other due followed by the carry
+is left out.
+
+The commit of cycle ``t`` changes two items: the head of the queue it pops and
+the first cell of the formation slot (the successor, or an enabled flow's
+first cell without a commit). Every other item is a register or a 2:1
+pick of registers. The stage compares both outcomes of the commit from
+registers, and the commit bit picks between them in front of each order and
+eligibility register. No compare waits for the commit.
+
+.. list-table:: Compare sets of the order stage
+   :header-rows: 1
+   :widths: 18 50 22
+
+   * - Set
+     - Compares
+     - Used
+   * - unpopped
+     - every pair of items without a pop, the formation slot's first cell left
+       out
+     - always, except for the pairs below
+   * - popped head
+     - the popped head's next due against every other unpopped item, and its
+       eligibility
+     - with a commit, for the row and column of the popped head
+   * - enabled cell
+     - enable base plus offset against every unpopped item, and its eligibility
+     - without a commit, for the formation slot's first cell
+   * - successor
+     - ``D_j + delta_j``, or ``now + 4`` for a paced successor, against every
+       item with the popped head's next due in place of its head, and its
+       eligibility
+     - with a commit, for the formation slot's first cell
+
+The popped head is the head of the queue that the registered selection names
+(its source bits), so it is known at the start of ``t`` whether or not the commit
+happens. Its next due is a pick among the queues' second dues and the merge due,
+all registers. ``D_j`` is the registered selection's due, and ``delta_j``, the
+paced flag and the paced due are read from the formation's flop arrays with the
+registered flow, so the successor's compares do not wait for the commit either.
+The order bits and eligibility bits that result are those of the item values
+that the commit leaves, exactly as if the items had been formed after the
+commit, so every cycle of the choice stays the same.
+
+The successor's due is not yet a register in cycle ``t``. Its compares, and those
+of an enabled flow's first cell, are made as three-operand compares, a 3:2
+compressor on the two addends and the negated other due followed by the carry
 chain. Equality with a sum is found from the compressor outputs without a carry.
 A credit-paced successor is due ``c + m`` with ``m >= 4`` (see Formation). Only
 ``m = 4`` can make it eligible two cycles later, so its compares use the register
@@ -341,17 +388,21 @@ predicted credit flags.
 1. Holding movers of ``s`` are computed in every cycle from the same registered
    bits (eligible entry of the channel with no eligible earlier entry of that
    channel). The select stage computes them and hands them to the holding unit,
-   which keeps the entries, their age bits and the flag of an entry placed in
-   ``s - 1``.
+   which keeps the entries and their age bits. A cell placed into the holding
+   set takes the lowest entry that was free at the start of its placement
+   cycle, never one that a move frees in that cycle. At most five cells are
+   held at the end of any cycle (see Queue heads), so such an entry always
+   exists. It is known from the valid bits alone, so the order stage of the
+   placement cycle compares the cell under the entry's own index, and the
+   select stage reads every entry's order bits from the entry's row.
 2. The late head of cycle ``c`` for each channel is the late-queue head of ``s``
    if the queue is not empty, else the channel's mover of ``s`` if there is one,
    else the entry that moves in ``c``: the eligible-in-``c`` entry of that
    channel, among the entries of ``s`` (the cell placed in ``s`` included) and the
    cell placed in ``c``, with no eligible earlier one. The cell placed in ``c``
    counts only when its registered flag of ``s`` is set (successor, replacement or
-   enabled first cell). A late head that arrived by
-   a move in ``s - 1``, and a holding entry that was placed in ``s - 1``, carry for
-   one cycle the order-stage index they had, so their order bits are found.
+   enabled first cell). A late head that arrived by a move in ``s - 1`` carries
+   for one cycle the order-stage index it had, so its order bits are found.
 3. The offer of each channel is its wheel head if eligible in ``c`` and not later
    than the late head, otherwise the late head.
 4. Channel ``a`` precedes ``b`` when its offer's due is lower, or equal and
@@ -394,6 +445,55 @@ read of a refill. In cycle ``c`` the commit takes place when the
 selection is valid, the run is active and not stopping, the port is not quiesced
 and the builder's slot is free (``desc_ready``, a builder register). The commit
 chooses the cell unless it is stale, in which case it drops it.
+
+The first three conditions, and the flag of a commit in the last cycle, are
+scheduler registers. The quiesce flag is the credit manager's register and
+``desc_ready`` the builder's, and both reach the scheduler late in the cycle.
+Neither can be registered again in the scheduler. The quiesce flag is set in
+the cycle after the ``BVALID`` of the ``RESYNC`` write, and the builder's slot
+register clears at the end of the cycle in which its cell launches, which
+depends on ``tready`` in that cycle. The specification fixes the choice to
+those cycles, and a copy would delay each by one. The commit is therefore an
+AND of three registers with the two inputs, and everything that it steers is
+formed for both outcomes from registers before the commit picks one.
+
+.. list-table:: Uses of the commit
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Use
+     - Formed from registers
+     - Picked by the commit
+   * - queue update
+     - each queue's next state after a pop of its head and without one, with the
+       merge or move of the cycle applied to both. The pop is the commit and
+       the selection's source bit of that queue
+     - the queue registers
+   * - link write of a merge or move
+     - the write enable after a pop and without one (the tail does not change
+       with a pop)
+     - the next-pointer write enable
+   * - late head that a move brings
+     - the flag after a pop and without one
+     - the select stage's register
+   * - refill
+     - the next pointer of the second of the queue that the selection names,
+       read in every cycle, and the due-store read address from it
+     - the due store's read enable and the queue's refill bit
+   * - order stage
+     - both compare outcomes (see Order stage)
+     - the order and eligibility registers
+   * - consume, drop, descriptor valid
+     - the stale bit, read with the registered flow
+     - the credit manager, the builder and the drop register
+   * - cell store
+     - read address from the registered flow
+     - the read enable
+
+The next-pointer read of a refill therefore never waits for the commit. It
+reads ``next[second]`` of the named queue whether or not the commit happens,
+and only a refill uses its result. The rule that a refill reads a pointer no
+port writes in that cycle is checked on the cycles with a refill.
 
 .. list-table:: Commit outputs
    :header-rows: 1
