@@ -315,7 +315,9 @@ for a commit in ``t + 2``, and compares every pair. The 26 items are:
   the end of ``t`` for the select stage of ``t + 1``.
 
 A merge in ``t + 1`` carries due ``t + 5`` and cannot be offered in ``t + 2``, so it
-is left out.
+is left out. The cell placed in ``t`` keeps its own item beside its entry's row,
+because a cell that moves in the cycle it is placed never takes an entry. The
+select stage gives a late head that such a move brings the index of that item.
 
 The commit of cycle ``t`` changes two items: the head of the queue it pops and
 the first cell of the formation slot (the successor, or an enabled flow's
@@ -483,6 +485,10 @@ formed for both outcomes from registers before the commit picks one.
    * - order stage
      - both compare outcomes (see Order stage)
      - the order and eligibility registers
+   * - formation slot
+     - the operands of each kind of slot, with every flop array and RAM read
+       addressed from registers (see Formation)
+     - the slot's mode ahead of the F1 registers
    * - consume, drop, descriptor valid
      - the stale bit, read with the registered flow
      - the credit manager, the builder and the drop register
@@ -973,6 +979,11 @@ behind two 512-entry reads and a 64-entry mux. The order stage's successor
 compares sit behind the delta read. F1 carries a five-operand carry-save tree
 before a 72-bit carry chain, after RAM read data. These four paths are to be
 checked first in synthesis.
+
+The commit arrives late from the quiesce flag and ``desc_ready`` and picks
+some 3,000 loads: the order and eligibility registers, every queue register and
+the next-pointer and RAM enables. Its buffer tree therefore lies on the path
+from those inputs, and only the final selects may follow it.
 
 Statistics
 ----------
