@@ -277,7 +277,8 @@ while its refill is pending.
 
 A pop and a merge of the same wheel queue in one cycle act in the order pop, then
 merge, and a pop and a move of the same late queue in the order pop, then move.
-The rows above apply to the queue as the pop leaves it. A merge into a queue whose
+The rows above apply to the queue as the pop leaves it, except that the link
+write follows the queue before the pop (see Commit stage). A merge into a queue whose
 last cell is popped in that cycle therefore loads both head positions from the
 slot word, and a move into a late queue whose last cell is popped loads the head
 from the holding entry. When a refill reads
@@ -472,9 +473,8 @@ formed for both outcomes from registers before the commit picks one.
        the selection's source bit of that queue
      - the queue registers
    * - link write of a merge or move
-     - the write enable after a pop and without one (the tail does not change
-       with a pop)
-     - the next-pointer write enable
+     - the write enable, from the queue before the pop
+     - nothing
    * - late head that a move brings
      - the flag after a pop and without one
      - the select stage's register
@@ -500,6 +500,14 @@ The next-pointer read of a refill therefore never waits for the commit. It
 reads ``next[second]`` of the named queue whether or not the commit happens,
 and only a refill uses its result. The rule that a refill reads a pointer no
 port writes in that cycle is checked on the cycles with a refill.
+
+A merge or move writes ``next[tail]`` whenever its queue holds two or more cells
+before the pop of that cycle, so no next-pointer write enable depends on the
+commit. When the pop leaves one cell, the merge or move also makes the second,
+and the write links the tail to that same cell, which is the order of the list.
+Such a pointer is never read. Its cell is the head after the pop, a refill
+reads only the pointer of a second, and the flow's next cell has its pointer
+written again when a cell is appended behind it.
 
 .. list-table:: Commit outputs
    :header-rows: 1
