@@ -337,6 +337,7 @@ module jtg_sched
         .move_i            (move[channel]),
         .move_flow_i       (move_flow[channel]),
         .move_due_i        (move_due[channel]),
+        .sel_late_i        (sel_late[channel]),
         .pop_wheel_i       (pop_wheel[channel]),
         .pop_late_i        (pop_late[channel]),
         .refill_o          (refill[channel]),

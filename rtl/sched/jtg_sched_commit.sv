@@ -105,15 +105,18 @@ module jtg_sched_commit
 
   assign desc_store_o = '{tag: store_data.tag, length: store_data.length, seq: store_data.seq};
 
-  // due store and the next pointer after the refilled second, one channel refills at a time
+  // Due store and the next pointer after the refilled second. The pointer is read for the
+  // channel that the selection names in every cycle, and the commit only enables the due read.
   logic refill_any;
+  logic [NumChannels-1:0] sel_any;
 
   assign refill_any = |refill_i;
+  assign sel_any    = sel_wheel_i | sel_late_i;
 
   always_comb begin
     refill_read_flow_o = '0;
     for (int channel = 0; channel < NumChannels; channel++) begin
-      if (refill_i[channel]) begin
+      if (sel_any[channel]) begin
         refill_read_flow_o = refill_flow_i[channel];
       end
     end
@@ -143,6 +146,7 @@ module jtg_sched_commit
   `JTG_ASSERT(ConsumeWithCredit, consume_valid_o |-> credit_ok_i[consume_channel_o])
   `JTG_ASSERT(NoChoiceWhenQuiesced, quiesce_i |-> !consume_valid_o)
   `JTG_ASSERT(BuilderBusyAfterChoice, consume_valid_o |=> !desc_ready_i)
+  `JTG_ASSERT(RefillOfSelected, (refill_i & ~(commit ? sel_any : '0)) == '0)
   `JTG_ASSERT_KNOWN(DescValidKnown, desc_valid_o)
 
 endmodule

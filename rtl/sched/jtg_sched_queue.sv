@@ -20,7 +20,8 @@ module jtg_sched_queue
     input  logic                  move_i,
     input  logic   [FlowBits-1:0] move_flow_i,
     input  cycle_t                move_due_i,
-    // heads taken by the choice
+    // late queue named by the selection, and the heads the commit takes
+    input  logic                  sel_late_i,
     input  logic                  pop_wheel_i,
     input  logic                  pop_late_i,
     // refill of the second, next pointer in the pop cycle and due one cycle later
@@ -118,78 +119,138 @@ module jtg_sched_queue
   assign wheel_two_o        = wheel_q.size == QueueTwo || wheel_q.size == QueueMore;
   assign late_second_due_o  = late_q.second.due;
 
-  // wheel queue, pop then merge
-  queue_t wheel_popped;
-  logic   merge_single;
-  logic   merge_pair;
+  function automatic logic two_or_more(queue_size_e size);
+    return size == QueueTwo || size == QueueMore;
+  endfunction
+
+  // merge of a slot list
+  logic merge_single;
+  logic merge_pair;
 
   assign merge_single = merge_head_i == merge_tail_i;
   assign merge_pair   = merge_second_i == merge_tail_i;
 
-  always_comb begin
-    wheel_popped = pop_wheel_i ? pop_head(wheel_now) : wheel_now;
-    wheel_d = wheel_popped;
-    if (merge_i) begin
-      wheel_d.tail = merge_tail_i;
-      unique case (wheel_popped.size)
+  function automatic queue_t merge_list(queue_t queue, logic merge, logic single, logic pair,
+                                        logic [FlowBits-1:0] head, logic [FlowBits-1:0] second,
+                                        logic [FlowBits-1:0] tail, cycle_t due);
+    queue_t updated;
+    updated = queue;
+    if (merge) begin
+      updated.tail = tail;
+      unique case (queue.size)
         QueueEmpty: begin
-          wheel_d.head   = '{valid: 1'b1, flow : merge_head_i, due: merge_due_i};
-          wheel_d.second = '{valid: !merge_single, flow : merge_second_i, due: merge_due_i};
-          wheel_d.size   = merge_single ? QueueOne : (merge_pair ? QueueTwo : QueueMore);
+          updated.head   = '{valid: 1'b1, flow : head, due: due};
+          updated.second = '{valid: !single, flow : second, due: due};
+          updated.size   = single ? QueueOne : (pair ? QueueTwo : QueueMore);
         end
         QueueOne: begin
-          wheel_d.second = '{valid: 1'b1, flow : merge_head_i, due: merge_due_i};
-          wheel_d.size   = merge_single ? QueueTwo : QueueMore;
+          updated.second = '{valid: 1'b1, flow : head, due: due};
+          updated.size   = single ? QueueTwo : QueueMore;
         end
         default: begin
-          wheel_d.size = QueueMore;
+          updated.size = QueueMore;
         end
       endcase
     end
-  end
+    return updated;
+  endfunction
 
-  assign link_wheel_o      = merge_i && (wheel_popped.size == QueueTwo || wheel_popped.size == QueueMore);
-  assign link_wheel_flow_o = wheel_popped.tail;
+  // move of a holding entry
+  function automatic queue_t move_cell(queue_t queue, logic move, logic [FlowBits-1:0] flow,
+                                       cycle_t due);
+    queue_t updated;
+    updated = queue;
+    if (move) begin
+      updated.tail = flow;
+      unique case (queue.size)
+        QueueEmpty: begin
+          updated.head = '{valid: 1'b1, flow : flow, due: due};
+          updated.size = QueueOne;
+        end
+        QueueOne: begin
+          updated.second = '{valid: 1'b1, flow : flow, due: due};
+          updated.size   = QueueTwo;
+        end
+        default: begin
+          updated.size = QueueMore;
+        end
+      endcase
+    end
+    return updated;
+  endfunction
+
+  // The commit arrives late, so each queue's next state is formed with and without its pop
+  // from registers, and the pop picks one in front of the registers.
+
+  // wheel queue, pop then merge
+  queue_t wheel_popped;
+  queue_t wheel_kept_d;
+  queue_t wheel_popped_d;
+
+  assign wheel_popped = pop_head(wheel_now);
+  assign wheel_kept_d = merge_list(
+      wheel_now,
+      merge_i,
+      merge_single,
+      merge_pair,
+      merge_head_i,
+      merge_second_i,
+      merge_tail_i,
+      merge_due_i
+  );
+  assign wheel_popped_d = merge_list(
+      wheel_popped,
+      merge_i,
+      merge_single,
+      merge_pair,
+      merge_head_i,
+      merge_second_i,
+      merge_tail_i,
+      merge_due_i
+  );
+  assign wheel_d = pop_wheel_i ? wheel_popped_d : wheel_kept_d;
+
+  // The link write follows the queue before the pop, so no write enable waits for the commit.
+  // When a pop leaves one cell, the merge makes the second and the write links the tail to it,
+  // a pointer that no refill reads.
+  assign link_wheel_o = merge_i && two_or_more(wheel_now.size);
+  assign link_wheel_flow_o = wheel_now.tail;
   assign link_wheel_next_o = merge_head_i;
 
   // late queue, pop then move
-  // A mover that reaches an empty late queue may be taken in the same cycle.
+  // A mover that reaches an empty late queue may be taken in the same cycle, which leaves the
+  // queue as it is.
   queue_t late_popped;
+  queue_t late_kept_d;
+  queue_t late_popped_d;
   logic   take_mover;
-  logic   late_move;
 
-  assign take_mover = pop_late_i && !late_now.head.valid;
-  assign late_move  = move_i && !take_mover;
+  assign take_mover = !late_now.head.valid;
+  assign late_popped = pop_head(late_now);
+  assign late_kept_d = move_cell(late_now, move_i, move_flow_i, move_due_i);
+  assign late_popped_d = take_mover ? late_now : move_cell(
+      late_popped, move_i, move_flow_i, move_due_i
+  );
+  assign late_d = pop_late_i ? late_popped_d : late_kept_d;
 
-  always_comb begin
-    late_popped = (pop_late_i && !take_mover) ? pop_head(late_now) : late_now;
-    late_d = late_popped;
-    if (late_move) begin
-      late_d.tail = move_flow_i;
-      unique case (late_popped.size)
-        QueueEmpty: begin
-          late_d.head = '{valid: 1'b1, flow : move_flow_i, due: move_due_i};
-          late_d.size = QueueOne;
-        end
-        QueueOne: begin
-          late_d.second = '{valid: 1'b1, flow : move_flow_i, due: move_due_i};
-          late_d.size   = QueueTwo;
-        end
-        default: begin
-          late_d.size = QueueMore;
-        end
-      endcase
-    end
-  end
+  logic late_moved_kept;
+  logic late_moved_popped;
 
-  assign late_head_moved_o = late_move && late_popped.size == QueueEmpty;
-  assign late_link_o = late_move && (late_popped.size == QueueTwo || late_popped.size == QueueMore);
-  assign late_tail_o = late_popped.tail;
+  assign late_moved_kept   = move_i && late_now.size == QueueEmpty;
+  assign late_moved_popped = move_i && !take_mover && late_popped.size == QueueEmpty;
+  assign late_head_moved_o = pop_late_i ? late_moved_popped : late_moved_kept;
+  assign late_link_o       = move_i && two_or_more(late_now.size);
+  assign late_tail_o       = late_now.tail;
 
-  // refill of the queue that pops a head with three or more cells
-  assign refill_o = (pop_wheel_i && wheel_now.size == QueueMore) ||
-                    (pop_late_i && !take_mover && late_now.size == QueueMore);
-  assign refill_flow_o = pop_late_i ? late_now.second.flow : wheel_now.second.flow;
+  // Refill of a popped queue with three or more cells. The next pointer is read for the named
+  // queue's second in every cycle, so its address does not wait for the commit.
+  logic refill_wheel;
+  logic refill_late;
+
+  assign refill_wheel  = wheel_now.size == QueueMore;
+  assign refill_late   = late_now.size == QueueMore;
+  assign refill_o      = (pop_wheel_i && refill_wheel) || (pop_late_i && refill_late);
+  assign refill_flow_o = sel_late_i ? late_now.second.flow : wheel_now.second.flow;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -223,6 +284,7 @@ module jtg_sched_queue
   // a popped head is present, and a pop never meets a pending refill
   `JTG_ASSERT(PopWheelHead, pop_wheel_i |-> wheel_now.head.valid)
   `JTG_ASSERT(PopLateHead, pop_late_i |-> late_now.head.valid || move_i)
+  `JTG_ASSERT(PopLateNamed, pop_late_i |-> sel_late_i)
   `JTG_ASSERT(PopAfterRefill, (pop_wheel_i || pop_late_i) |-> !wheel_q.refill && !late_q.refill)
   `JTG_ASSERT(OneRefill, !(wheel_q.refill && late_q.refill))
   `JTG_ASSERT(WheelSecondBySize, wheel_now.second.valid == has_second(wheel_now.size,
