@@ -368,7 +368,7 @@ module jtg_sched
   channel_t [HoldingEntries-1:0] hold_channel;
   cycle_t [HoldingEntries-1:0] hold_due;
   logic [HoldingEntries-1:0][HoldingEntries-1:0] hold_older;
-  logic [HoldingEntries-1:0] hold_fresh;
+  logic [HoldingEntries-1:0] hold_free;
 
   jtg_sched_hold #(
       .FLOWS_PER_PORT(FLOWS_PER_PORT)
@@ -386,7 +386,7 @@ module jtg_sched
       .channel_o      (hold_channel),
       .due_o          (hold_due),
       .older_o        (hold_older),
-      .fresh_o        (hold_fresh)
+      .free_o         (hold_free)
   );
 
   // order stage, for a commit two cycles later
@@ -407,9 +407,10 @@ module jtg_sched
       .merge_due_i       (merge_due),
       .late_due_i        (late_due),
       .late_second_due_i (late_second_due),
-      .pop_wheel_i       (pop_wheel),
-      .pop_late_i        (pop_late),
+      .sel_wheel_i       (sel_wheel),
+      .sel_late_i        (sel_late),
       .hold_due_i        (hold_due),
+      .hold_free_i       (hold_free),
       .placed_due_i      (place_due),
       .forming_due_i     (forming_due),
       .commit_i          (commit),
@@ -446,7 +447,6 @@ module jtg_sched
       .hold_channel_i   (hold_channel),
       .hold_due_i       (hold_due),
       .hold_older_i     (hold_older),
-      .hold_fresh_i     (hold_fresh),
       .placed_i         (place_view),
       .placed_flow_i    (place_flow),
       .placed_channel_i (place_channel),

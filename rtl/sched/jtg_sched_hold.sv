@@ -22,19 +22,19 @@ module jtg_sched_hold
     output logic      [HoldingEntries-1:0][      FlowBits-1:0] flow_o,
     output channel_t  [HoldingEntries-1:0]                     channel_o,
     output cycle_t    [HoldingEntries-1:0]                     due_o,
-    // entry placed before each other entry, and entries taken in the last cycle
+    // entry placed before each other entry, and the entry a placement takes
     output logic      [HoldingEntries-1:0][HoldingEntries-1:0] older_o,
-    output logic      [HoldingEntries-1:0]                     fresh_o
+    output logic      [HoldingEntries-1:0]                     free_o
 );
 
   logic [HoldingEntries-1:0] valid_q;
-  logic [HoldingEntries-1:0] fresh_q;
   logic [HoldingEntries-1:0][FlowBits-1:0] flow_q;
   channel_t [HoldingEntries-1:0] channel_q;
   cycle_t [HoldingEntries-1:0] due_q;
   logic [HoldingEntries-1:0][HoldingEntries-1:0] older_q;
 
-  // movers leave, a placed cell that stays takes the lowest free entry
+  // A placed cell that stays takes the lowest entry free at the start of the cycle, never one
+  // that a move frees, so the order stage knows its entry from the valid bits alone.
   logic [HoldingEntries-1:0] free;
   logic [HoldingEntries-1:0] insert;
   logic stays;
@@ -42,28 +42,24 @@ module jtg_sched_hold
   assign stays = place_i && !move_i[HoldingEntries];
 
   always_comb begin
-    for (int index = 0; index < HoldingEntries; index++) begin
-      free[index] = !valid_q[index] || move_i[index];
-    end
-    insert = '0;
+    free = '0;
     for (int index = HoldingEntries - 1; index >= 0; index--) begin
-      if (free[index]) begin
-        insert = '0;
-        insert[index] = stays;
+      if (!valid_q[index]) begin
+        free = '0;
+        free[index] = 1'b1;
       end
     end
   end
 
+  assign insert = stays ? free : '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-      fresh_q <= '0;
     end else if (clear_i) begin
       valid_q <= '0;
-      fresh_q <= '0;
     end else begin
       valid_q <= (valid_q & ~move_i[HoldingEntries-1:0]) | insert;
-      fresh_q <= insert;
     end
   end
 
@@ -86,10 +82,10 @@ module jtg_sched_hold
   assign channel_o = channel_q;
   assign due_o     = due_q;
   assign older_o   = older_q;
-  assign fresh_o   = fresh_q;
+  assign free_o    = free;
 
-  // the set never overflows, and only present cells move
-  `JTG_ASSERT(HoldingRoom, stays |-> |free)
+  // at most five entries held at the end of a cycle, and only present cells move
+  `JTG_ASSERT(HoldingRoom, !(&valid_q))
   `JTG_ASSERT(MoversPresent, (move_i[HoldingEntries-1:0] & ~valid_q) == '0)
   `JTG_ASSERT(PlacedMoverPresent, move_i[HoldingEntries] |-> place_i)
 

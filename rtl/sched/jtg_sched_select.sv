@@ -29,7 +29,6 @@ module jtg_sched_select
     input  channel_t  [HoldingEntries-1:0]                     hold_channel_i,
     input  cycle_t    [HoldingEntries-1:0]                     hold_due_i,
     input  logic      [HoldingEntries-1:0][HoldingEntries-1:0] hold_older_i,
-    input  logic      [HoldingEntries-1:0]                     hold_fresh_i,
     // cell placed now and the cell in F1, placed in the next cycle
     input  logic                                               placed_i,
     input  logic      [      FlowBits-1:0]                     placed_flow_i,
@@ -87,8 +86,7 @@ module jtg_sched_select
       due_of[ViewLate+channel] = late_due_i[channel];
     end
     for (int index = 0; index < HoldingEntries; index++) begin
-      item_of[ViewHold+index] = hold_fresh_i[index] ? item_set_t'(1) << (ItemPlaced) :
-          item_set_t'(1) << (ItemHold + index);
+      item_of[ViewHold+index] = item_set_t'(1) << (ItemHold + index);
       present[ViewHold+index] = hold_valid_i[index];
       channel_of[ViewHold+index] = hold_channel_i[index];
       flow_of[ViewHold+index] = hold_flow_i[index];
