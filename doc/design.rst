@@ -325,7 +325,10 @@ the first cell of the formation slot (the successor, or an enabled flow's
 first cell without a commit). Every other item is a register or a 2:1
 pick of registers. The stage compares both outcomes of the commit from
 registers, and the commit bit picks between them in front of each order and
-eligibility register. No compare waits for the commit.
+eligibility register. No compare waits for the commit. Every compare is made on
+the register values, and the entry that a placement takes and the popped head
+each pick among the results: the entry takes the placed cell's order and
+eligibility bits, and the popped head those of its next due.
 
 .. list-table:: Compare sets of the order stage
    :header-rows: 1
