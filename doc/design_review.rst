@@ -399,6 +399,109 @@ open, which the manual now settles.
        before, which holds because the slot counts up by one from below.
      - ``test_sched`` (unit, ``ScanFlagInStep``)
 
+Formation, choice and next-pointer writes
+-----------------------------------------
+
+The formation's cycle plan, the commit decision formed from both outcomes, the
+next-pointer store's write stage and the builder's registered transmit
+correction (design manual, Flow scheduler and Cell builder) were reviewed
+before their RTL by a reviewer who had only the requirements, those sections and
+the interface specification. The reviewer worked back-to-back cells of one flow
+at the smallest gap, a flow write landing in the commit cycle, in F1, in F2 and
+in the cycle after, a profile apply between two formations of one flow, a
+random-gap flow formed in consecutive commits, the run start with flow writes
+and a pending enable, pops meeting merges and moves of the same queue, a drop,
+a stop, a quiesce and a reset in mid-operation, and a ``TX_CORR`` write of
+either half meeting a first-beat accept in each cycle around its boundary. It
+found the faults of rows L1 and L2. Rows L3 to L9 are points the text left
+open, which the manual now settles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - L1
+     - A selected cell waits because the builder's slot is full, and an enable
+       written in the cycle before takes the formation slot, as the
+       specification requires. With every read of the slot addressed by the
+       selection, the enabled flow's first cell is formed from the selected
+       flow's entry and profile.
+     - high
+     - Only the flop arrays are read with the selection's flow. The flow,
+       ideal and profile RAMs are addressed by the slot's owner (the committed,
+       the enabled or the sequencer's flow), and the enabled flow's half,
+       channel and profile number are registered by the write that enables it.
+     - ``test_top_sched_hazards`` (``EnablesBehindBackPressure``,
+       ``EnablesWithoutCredit``, ``EnablesBehindBothStalls``), passing
+   * - L2
+     - With ``tready`` low for 300 cycles and cells due, a selection is valid
+       in every cycle. If the flow RAM's read port were kept for the selection,
+       a software read of the flow table would wait past the specification's
+       256 cycles.
+     - medium
+     - A software read takes the port in any cycle without a commit, a
+       sequencer read or an enable's slot, which the manual bounds at four
+       cycles outside the run start and the sweep.
+     - ``test_top_table_paths`` (``FlowReadsUnderLoad``, longest read 8
+       cycles), passing
+   * - L3
+     - A shadow profile write performed in the cycle of an apply was not
+       ordered against the swap.
+     - low
+     - The manual states that it writes the new shadow table and clears the
+       entry's mirror bit, so it is kept. The interface specification orders
+       only writes issued during the refill (see the known issues).
+     - Description only
+   * - L4
+     - The registered match of a pending flow write against the flow entering
+       F2 could count a formation that places nothing and hold the write back.
+     - low
+     - The go condition takes F2's own valid bit beside the registered match.
+     - every top-level test (``MatchInStep``)
+   * - L5
+     - Two sentences still described a refill reading a next pointer written in
+       its own cycle, which the write stage no longer serves.
+     - low
+     - Reworded: a refill reads a pointer written in the cycle before, and no
+       merge or move writes ``next[second]`` in the refill's own cycle.
+     - ``test_sched_links`` (unit), ``test_sched`` (``RefillReadsSettledLink``)
+   * - L6
+     - The commit's uses did not list the formation's RAM reads and the owner
+       of the formation slot.
+     - low
+     - The commit stage lists the formation slot, whose reads are addressed
+       from registers while the commit picks the slot's mode.
+     - as L1 and L2
+   * - L7
+     - Whether the cell placed in the order cycle keeps an item of its own was
+       not stated.
+     - low
+     - The manual states that a placed cell takes the holding entry free at
+       the start of its cycle and is compared under that entry's index.
+     - ``test_sched`` (``HoldingRoom``), ``jtg_sched_list`` tasks ``placed``
+       and ``holds``
+   * - L8
+     - The source of the stamp's epoch was not named. Taken from the current
+       cycle, a step would be stamped with the old epoch.
+     - medium
+     - ``time_ahead_i`` carries both ``T(n + 1)`` and ``E(n + 1)``, and both
+       stamp registers load from it.
+     - ``test_builder_verifier`` (``test_backpressure_and_epoch_steps``),
+       ``test_top_time_steps``
+   * - L9
+     - Where the stamp's output select sits, whether ``time_ahead_i`` is a
+       register and the stamp registers' reset were not stated.
+     - low
+     - The manual places the select on ``tdata`` after the stamp registers,
+       names the time base's look-ahead registers as the source and gives the
+       stamp registers no reset.
+     - ``test_builder_verifier``, ``make synth-unit UNIT=jtg_builder``
+
 Statistics reserved slots
 -------------------------
 
