@@ -18,7 +18,7 @@ abc bmc3
 
 [script]
 !python3 jtg_size.py jtg_pkg.sv NumChannels=2 ChannelBits=1 FineSlots=32 FineSlotBits=5 FineRanges=4 CoarseSlots=8 CoarseSlotBits=3 CoarseSlotCycles=8 NumProfiles=4 ProfileBits=2 CycleBits=33
-read_slang -D FORMAL -I . --top jtg_sched -G FLOWS_PER_PORT=4 jtg_pkg.sv jtg_ram_1r1w.sv jtg_run_cycle.sv jtg_sched_pkg.sv jtg_sched_links.sv jtg_sched_wheel.sv jtg_sched_queue.sv jtg_sched_hold.sv jtg_sched_order.sv jtg_sched_select.sv jtg_sched_profile.sv jtg_sched_slip.sv jtg_sched_gap.sv jtg_sched_fields.sv jtg_sched_table.sv jtg_sched_form.sv jtg_sched_run.sv jtg_sched_commit.sv jtg_sched.sv jtg_sched_list_props.sv
+read_slang -D FORMAL -I . --top jtg_sched -G FLOWS_PER_PORT=4 jtg_pkg.sv jtg_ram_1r1w.sv jtg_run_cycle.sv jtg_prefix_adder.sv jtg_sched_pkg.sv jtg_sched_links.sv jtg_sched_wheel.sv jtg_sched_queue.sv jtg_sched_hold.sv jtg_sched_order.sv jtg_sched_select.sv jtg_sched_profile.sv jtg_sched_slip.sv jtg_sched_gap.sv jtg_sched_fields.sv jtg_sched_table.sv jtg_sched_form.sv jtg_sched_run.sv jtg_sched_commit.sv jtg_sched.sv jtg_sched_list_props.sv
 prep -top jtg_sched
 # each task keeps its own group of properties, and the last one the rest
 progress: chformal -assert -remove t:$check c:*ListChoiceNotIdle %d c:*ListHeadNotPassed %d
@@ -45,6 +45,7 @@ jtg_size.py
 ../rtl/jtg_pkg.sv
 ../rtl/jtg_ram_1r1w.sv
 ../rtl/jtg_run_cycle.sv
+../rtl/jtg_prefix_adder.sv
 ../rtl/sched/jtg_sched_pkg.sv
 ../rtl/sched/jtg_sched_links.sv
 ../rtl/sched/jtg_sched_wheel.sv

@@ -10,6 +10,7 @@ rtl/jtg_reset_sync.sv
 rtl/jtg_fifo.sv
 rtl/jtg_ram_1r1w.sv
 rtl/jtg_run_cycle.sv
+rtl/jtg_prefix_adder.sv
 rtl/jtg_timebase_event.sv
 rtl/jtg_timebase.sv
 rtl/jtg_credit_port.sv

@@ -619,26 +619,23 @@ module jtg_sched_form
   assign ideal_write              = f2_valid_q;
   assign ideal_write_addr         = f2_flow_q;
   assign ideal_write_data.current = f2_ideal_q;
-  // the upper part of I + G was incremented in F1, the gap's add selects it by its carry
-  // The low 40 bits add as two halves, the upper half once for each carry of the lower one,
-  // because a single carry chain from the F2 registers misses the clock.
-  localparam int unsigned SplitBits = GapBits / 2;
 
-  logic [GapBits:0] f2_successor_low;
-  logic [SplitBits:0] f2_sum_lower;
-  logic [GapBits-SplitBits:0] f2_sum_plain;
-  logic [GapBits-SplitBits:0] f2_sum_carry;
+  // the upper part of I + G was incremented in F1, and the carry out of the gap's bits picks it
+  gap_t f2_successor_low;
+  logic f2_successor_carry;
 
-  assign f2_sum_lower = {1'b0, f2_ideal_q[SplitBits-1:0]} + {1'b0, f2_gap_q[SplitBits-1:0]};
-  assign f2_sum_plain = {1'b0, f2_ideal_q[GapBits-1:SplitBits]} + {1'b0, f2_gap_q[GapBits-1:SplitBits]};
-  assign f2_sum_carry = {1'b0, f2_ideal_q[GapBits-1:SplitBits]} + {1'b0, f2_gap_q[GapBits-1:SplitBits]} +
-      (GapBits - SplitBits + 1)'(1);
-  assign f2_successor_low = {
-    f2_sum_lower[SplitBits] ? f2_sum_carry : f2_sum_plain, f2_sum_lower[SplitBits-1:0]
-  };
+  jtg_prefix_adder #(
+      .WIDTH(GapBits)
+  ) u_successor (
+      .a_i    (f2_ideal_q[GapBits-1:0]),
+      .b_i    (f2_gap_q),
+      .carry_i(1'b0),
+      .sum_o  (f2_successor_low),
+      .carry_o(f2_successor_carry)
+  );
+
   assign ideal_write_data.successor = {
-    f2_successor_low[GapBits] ? f2_ideal_upper_q : f2_ideal_q[IdealBits-1:GapBits],
-    f2_successor_low[GapBits-1:0]
+    f2_successor_carry ? f2_ideal_upper_q : f2_ideal_q[IdealBits-1:GapBits], f2_successor_low
   };
 
   `JTG_ASSERT(StartReadsAlone, start_read |-> !f0_read)

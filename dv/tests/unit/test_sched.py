@@ -32,6 +32,7 @@ SOURCES = [
     "rtl/jtg_pkg.sv",
     "rtl/jtg_ram_1r1w.sv",
     "rtl/jtg_run_cycle.sv",
+    "rtl/jtg_prefix_adder.sv",
     "rtl/sched/jtg_sched_pkg.sv",
     "rtl/sched/jtg_sched_links.sv",
     "rtl/sched/jtg_sched_wheel.sv",
