@@ -496,8 +496,11 @@ performed at most four cycles after it is issued.
        ``min(A + P << 8, 2^40 - 1)``. ``D_{j+2} = (I + G + 2^24 - 1) >> 24``
        with ``I = I_{j+1}`` (or ``I_j`` for a replacement). The new delta,
        ``(f + G + 2^24 - 1 - [f != 0] 2^24) >> 24`` with ``f`` the fraction of
-       ``I``. Random adds the product's rows in the carry-save tree of these
-       sums and selects the saturated sum by the carry out of ``A + P << 8``.
+       ``I``, which is ``(G + d) >> 24`` with ``d = (f - 1) mod 2^24``, summed
+       for each kind's gap in parallel. Random reduces the product's 16 rows
+       to two in a carry-save tree, adds ``A`` in one more level for the gap
+       and ``d`` and then ``A`` for the delta, and selects the saturated sum by
+       the carry out of ``A + P << 8``.
        The stored xorshift state advances once when the kind is random, and the
        new half is the upper half of the state advanced once more. Sequence
        increment, ramp ``G + STEP``, next burst position (on/off only), length
@@ -523,6 +526,12 @@ mux, and the register has a copy for each group of fields it selects. The
 mode has one register per use for the same reason. F1 ends in registers
 except for the cell store write and the forming cell's due, which the order
 and select stages read in ``c + 1``.
+
+Synthesis builds an add operator as a ripple chain, which the wide sums of the
+formation cannot afford. The sums of the delta, ``A + P << 8``, the ramp step,
+the burst compare and the low 40 bits of ``I + G`` are therefore parallel-prefix
+adders (``jtg_prefix_adder``). The upper 32 bits of ``I + G`` are incremented in
+F1, and F2 picks them or ``I``'s own by the carry out of the low 40 bits.
 
 .. list-table:: Forwards of the formation
    :header-rows: 1
