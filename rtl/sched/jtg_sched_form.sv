@@ -119,50 +119,16 @@ module jtg_sched_form
       .count_o(enable_base)
   );
 
-  // start sequencer, one read ahead of its formation slot
-  logic start_busy_q;
-  logic [FlowBits-1:0] start_flow_q;
-  logic start_read_q;
-  logic [FlowBits-1:0] start_read_flow_q;
-  logic start_read;
-
-  assign start_read = start_busy_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      start_busy_q <= 1'b0;
-      start_flow_q <= '0;
-      start_read_q <= 1'b0;
-    end else if (start_i) begin
-      start_busy_q <= 1'b1;
-      start_flow_q <= '0;
-      start_read_q <= 1'b0;
-    end else if (flush_i) begin
-      start_busy_q <= 1'b0;
-      start_read_q <= 1'b0;
-    end else begin
-      start_read_q <= start_read;
-      if (start_read) begin
-        start_flow_q <= start_flow_q + 1'b1;
-        if (start_flow_q == FlowBits'(FLOWS_PER_PORT - 1)) begin
-          start_busy_q <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    start_read_flow_q <= start_flow_q;
-  end
-
-  assign start_busy_o = start_busy_q || start_read_q;
-
-  // table operation, per-flow bits and the pending enable
+  // table operation, per-flow bits, start sequencer and the pending enable
   logic table_write_go;
   logic table_read_go;
   logic [FlowBits-1:0] table_flow;
   half_t table_half;
   flow_word_t table_word;
+  logic start_read;
+  logic [FlowBits-1:0] start_read_flow;
+  logic start_slot;
+  logic [FlowBits-1:0] start_slot_flow;
   logic start_enabled;
   logic f0_read;
   logic f1_valid_q;
@@ -182,50 +148,53 @@ module jtg_sched_form
   jtg_sched_table #(
       .FLOWS_PER_PORT(FLOWS_PER_PORT)
   ) u_table (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .sweep_i         (sweep_i),
-      .sweep_flow_i    (sweep_flow_i),
-      .running_i       (running_i),
-      .flush_i         (flush_i),
-      .table_i         (table_i),
-      .table_write_i   (table_write_i),
-      .table_flow_i    (table_flow_i),
-      .table_setup_i   (table_setup_i),
-      .table_done_o    (table_done_o),
-      .table_data_o    (table_data_o),
-      .zero_slip_o     (zero_slip_o),
-      .zero_slip_flow_o(zero_slip_flow_o),
-      .write_go_o      (table_write_go),
-      .read_go_o       (table_read_go),
-      .flow_o          (table_flow),
-      .half_o          (table_half),
-      .word_o          (table_word),
-      .choose_i        (choose_i),
-      .choose_flow_i   (choose_flow_i),
-      .stale_o         (stale_o),
-      .enabled_o       (enabled_o),
-      .start_busy_i    (start_busy_o),
-      .start_slot_i    (start_read_q),
-      .start_flow_i    (start_read_flow_q),
-      .start_enabled_o (start_enabled),
-      .read_taken_i    (f0_read || start_read),
-      .read_data_i     (flow_read_data),
-      .f1_valid_i      (f1_valid_q),
-      .f1_flow_i       (f1_flow_q),
-      .f2_valid_i      (f2_valid_q),
-      .f2_flow_i       (f2_flow_q),
-      .f2_write_back_i (f2_write_back),
-      .f1_given_back_o (f1_given_back),
-      .enable_base_i   (enable_base),
-      .enable_go_i     (enable_go),
-      .enable_pending_o(enable_pending),
-      .enable_flow_o   (enable_flow),
-      .enable_base_o   (enable_base_o),
-      .enable_offset_o (enable_offset_o),
-      .enable_half_o   (enable_half),
-      .enable_channel_o(enable_channel),
-      .enable_profile_o(enable_profile)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .sweep_i          (sweep_i),
+      .sweep_flow_i     (sweep_flow_i),
+      .running_i        (running_i),
+      .flush_i          (flush_i),
+      .table_i          (table_i),
+      .table_write_i    (table_write_i),
+      .table_flow_i     (table_flow_i),
+      .table_setup_i    (table_setup_i),
+      .table_done_o     (table_done_o),
+      .table_data_o     (table_data_o),
+      .zero_slip_o      (zero_slip_o),
+      .zero_slip_flow_o (zero_slip_flow_o),
+      .write_go_o       (table_write_go),
+      .read_go_o        (table_read_go),
+      .flow_o           (table_flow),
+      .half_o           (table_half),
+      .word_o           (table_word),
+      .choose_i         (choose_i),
+      .choose_flow_i    (choose_flow_i),
+      .stale_o          (stale_o),
+      .enabled_o        (enabled_o),
+      .start_i          (start_i),
+      .start_busy_o     (start_busy_o),
+      .start_read_o     (start_read),
+      .start_read_flow_o(start_read_flow),
+      .start_slot_o     (start_slot),
+      .start_slot_flow_o(start_slot_flow),
+      .start_enabled_o  (start_enabled),
+      .read_taken_i     (f0_read || start_read),
+      .read_data_i      (flow_read_data),
+      .f1_valid_i       (f1_valid_q),
+      .f1_flow_i        (f1_flow_q),
+      .f2_valid_i       (f2_valid_q),
+      .f2_flow_i        (f2_flow_q),
+      .f2_write_back_i  (f2_write_back),
+      .f1_given_back_o  (f1_given_back),
+      .enable_base_i    (enable_base),
+      .enable_go_i      (enable_go),
+      .enable_pending_o (enable_pending),
+      .enable_flow_o    (enable_flow),
+      .enable_base_o    (enable_base_o),
+      .enable_offset_o  (enable_offset_o),
+      .enable_half_o    (enable_half),
+      .enable_channel_o (enable_channel),
+      .enable_profile_o (enable_profile)
   );
 
   // Formation slot: the commit, then the run start, then the enable. Only the RAM addresses
@@ -235,7 +204,7 @@ module jtg_sched_form
 
   assign enable_slot = enable_pending && !start_busy_o;
   assign enable_go   = enable_slot && !choose_i;
-  assign f0_valid    = choose_i || start_read_q || enable_slot;
+  assign f0_valid    = choose_i || start_slot || enable_slot;
   assign f0_read     = choose_i || enable_go;
   assign flow_read   = f0_read || start_read || table_read_go;
 
@@ -257,9 +226,9 @@ module jtg_sched_form
     flow_collided  = flow_write_addr == enable_flow;
     ideal_collided = ideal_write_addr == enable_flow;
     if (start_read) begin
-      read_flow      = start_flow_q;
-      flow_collided  = flow_write_addr == start_flow_q;
-      ideal_collided = ideal_write_addr == start_flow_q;
+      read_flow      = start_read_flow;
+      flow_collided  = flow_write_addr == start_read_flow;
+      ideal_collided = ideal_write_addr == start_read_flow;
     end else if (table_read_go) begin
       read_flow      = table_flow;
       flow_collided  = flow_write_addr == table_flow;
@@ -281,7 +250,7 @@ module jtg_sched_form
   end
 
   always_comb begin
-    if (table_write_go && table_flow == start_read_flow_q) start_word = table_word;
+    if (table_write_go && table_flow == start_slot_flow) start_word = table_word;
     else if (flow_collided_q) start_word = flow_collided_data_q;
     else start_word = flow_read_data;
   end
@@ -296,7 +265,7 @@ module jtg_sched_form
   logic [FlowBits-1:0] f0_profile_flow;
   form_fields_t f2_fields_q;
 
-  assign f0_profile_flow = start_read_q ? start_read_flow_q : choose_flow_i;
+  assign f0_profile_flow = start_slot ? start_slot_flow : choose_flow_i;
 
   jtg_sched_fields #(
       .FLOWS_PER_PORT(FLOWS_PER_PORT)
@@ -332,7 +301,7 @@ module jtg_sched_form
 
   // the profile number is picked before the spread read and the profile RAM row
   assign profile_read_o = f0_valid;
-  assign profile_index_o = (choose_i || start_read_q) ? f0_profile : enable_profile;
+  assign profile_index_o = (choose_i || start_slot) ? f0_profile : enable_profile;
 
   // slot operands, each read in parallel and picked by the late commit
   half_t f0_start_half;
@@ -342,7 +311,7 @@ module jtg_sched_form
   assign f0_start_half = next_half(seed_state(start_word.setup.seed));
 
   always_comb begin
-    if (start_read_q) begin
+    if (start_slot) begin
       f0_half_picked    = f0_start_half;
       f0_channel_picked = start_word.setup.channel;
     end else if (choose_i) begin
@@ -381,7 +350,7 @@ module jtg_sched_form
     f0_enabled = 1'b1;
     if (choose_i) begin
       f0_enabled = !stale_o || enabled_o;
-    end else if (start_read_q) begin
+    end else if (start_slot) begin
       f0_enabled = start_enabled;
     end
   end
@@ -396,16 +365,16 @@ module jtg_sched_form
 
   always_ff @(posedge clk_i) begin
     f1_drop_q <= choose_i && stale_o;
-    f1_start_q <= start_read_q;
+    f1_start_q <= start_slot;
     f1_next_ideal_q <= f0_next;
     f1_drop_ideal_q <= choose_i && stale_o;
-    f1_start_ideal_q <= start_read_q;
+    f1_start_ideal_q <= start_slot;
     f1_restart_q <= !f0_next;
-    f1_start_state_q <= start_read_q;
-    f1_start_due_q <= start_read_q;
-    f1_enable_due_sel_q <= !choose_i && !start_read_q;
-    f1_start_channel_q <= start_read_q;
-    f1_flow_q <= choose_i ? choose_flow_i : start_read_q ? start_read_flow_q : enable_flow;
+    f1_start_state_q <= start_slot;
+    f1_start_due_q <= start_slot;
+    f1_enable_due_sel_q <= !choose_i && !start_slot;
+    f1_start_channel_q <= start_slot;
+    f1_flow_q <= choose_i ? choose_flow_i : start_slot ? start_slot_flow : enable_flow;
     f1_due_q <= stale_o ? choose_due_i : f0_next_due;
     f1_paced_q <= f0_paced && f0_next;
     f1_enable_due_q <= enable_base_o + cycle_t'(enable_offset_o);

@@ -33,10 +33,13 @@ module jtg_sched_table
     input  logic        [     FlowBits-1:0] choose_flow_i,
     output logic                            stale_o,
     output logic                            enabled_o,
-    // run start sequencer
-    input  logic                            start_busy_i,
-    input  logic                            start_slot_i,
-    input  logic        [     FlowBits-1:0] start_flow_i,
+    // run start sequencer, one read ahead of its formation slot
+    input  logic                            start_i,
+    output logic                            start_busy_o,
+    output logic                            start_read_o,
+    output logic        [     FlowBits-1:0] start_read_flow_o,
+    output logic                            start_slot_o,
+    output logic        [     FlowBits-1:0] start_slot_flow_o,
     output logic                            start_enabled_o,
     // flow RAM read port and the formation stages
     input  logic                            read_taken_i,
@@ -80,6 +83,47 @@ module jtg_sched_table
   channel_t enable_channel_q;
   logic [ProfileBits-1:0] enable_profile_q;
 
+  // start sequencer
+  logic start_busy_q;
+  logic [FlowBits-1:0] start_flow_q;
+  logic start_slot_q;
+  logic [FlowBits-1:0] start_slot_flow_q;
+  logic start_busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_busy_q <= 1'b0;
+      start_flow_q <= '0;
+      start_slot_q <= 1'b0;
+    end else if (start_i) begin
+      start_busy_q <= 1'b1;
+      start_flow_q <= '0;
+      start_slot_q <= 1'b0;
+    end else if (flush_i) begin
+      start_busy_q <= 1'b0;
+      start_slot_q <= 1'b0;
+    end else begin
+      start_slot_q <= start_busy_q;
+      if (start_busy_q) begin
+        start_flow_q <= start_flow_q + 1'b1;
+        if (start_flow_q == FlowBits'(FLOWS_PER_PORT - 1)) begin
+          start_busy_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    start_slot_flow_q <= start_flow_q;
+  end
+
+  assign start_busy = start_busy_q || start_slot_q;
+  assign start_busy_o = start_busy;
+  assign start_read_o = start_busy_q;
+  assign start_read_flow_o = start_flow_q;
+  assign start_slot_o = start_slot_q;
+  assign start_slot_flow_o = start_slot_flow_q;
+
   // The flow of a pending write is compared with the flow entering F2 one cycle ahead, so the
   // go condition is formed from registers.
   logic [FlowBits-1:0] table_flow_next;
@@ -120,10 +164,10 @@ module jtg_sched_table
   logic hits_start;
 
   assign hits_choice = write_go && table_flow_q == choose_flow_i;
-  assign hits_start = write_go && table_flow_q == start_flow_i;
+  assign hits_start = write_go && table_flow_q == start_slot_flow_q;
   assign stale_o = stale_q[choose_flow_i] || (hits_choice && linked_q[choose_flow_i]);
   assign enabled_o = hits_choice ? table_setup_q.enable : enable_q[choose_flow_i];
-  assign start_enabled_o = hits_start ? table_setup_q.enable : enable_q[start_flow_i];
+  assign start_enabled_o = hits_start ? table_setup_q.enable : enable_q[start_slot_flow_q];
 
   // a flow the start has not formed yet takes the write from its entry
   logic drop;
@@ -135,7 +179,7 @@ module jtg_sched_table
   assign drop = choose_i && stale_o;
   assign unlink = drop && !enabled_o;
   assign table_linked = linked_q[table_flow_q];
-  assign table_unreached = start_busy_i && !(start_slot_i && table_flow_q < start_flow_i);
+  assign table_unreached = start_busy && !(start_slot_q && table_flow_q < start_slot_flow_q);
   assign enable_now = write_go && running_i && table_setup_q.enable && !table_linked &&
       !table_unreached;
 
@@ -156,8 +200,8 @@ module jtg_sched_table
         if (drop) begin
           stale_q[choose_flow_i] <= 1'b0;
         end
-        if (start_slot_i && start_enabled_o) begin
-          linked_q[start_flow_i] <= 1'b1;
+        if (start_slot_q && start_enabled_o) begin
+          linked_q[start_slot_flow_q] <= 1'b1;
         end
         if (enable_now) begin
           linked_q[table_flow_q] <= 1'b1;
@@ -282,12 +326,12 @@ module jtg_sched_table
   assign zero_slip_flow_o = table_flow_q;
 
   // the start never meets a commit, and a chosen flow is linked and keeps its number
-  `JTG_ASSERT(StartAlone, start_busy_i |-> !choose_i)
+  `JTG_ASSERT(StartAlone, start_busy |-> !choose_i)
   `JTG_ASSERT(ChosenFlowLinked, choose_i |-> linked_q[choose_flow_i])
   `JTG_ASSERT(TableNotBusy, table_i |-> !table_pending_q)
-  `JTG_ASSERT(EnableSoon, enable_pending_q && !start_busy_i |-> ##[0:2] !enable_pending_q)
+  `JTG_ASSERT(EnableSoon, enable_pending_q && !start_busy |-> ##[0:2] !enable_pending_q)
   `JTG_ASSERT(EnabledWhilePending, enable_pending_q |-> enable_q[enable_flow_q])
-  `JTG_ASSERT(NoDoubleLink, start_slot_i && start_enabled_o |-> !linked_q[start_flow_i])
+  `JTG_ASSERT(NoDoubleLink, start_slot_q && start_enabled_o |-> !linked_q[start_slot_flow_q])
   `JTG_ASSERT(NoChoiceInFlush, flush_i |-> !choose_i)
   `JTG_ASSERT(ChosenNotGivenBack, choose_i |-> !given_back_q[choose_flow_i])
   `JTG_ASSERT(MatchInStep,
