@@ -23,8 +23,8 @@ its flop arrays (``jtg_sched_fields``) with the registered selection in the
 commit cycle, forms the successor's due ``D_{j+1}`` there and registers it with
 the flow's xorshift half and the spread of its profile. The random gap's product
 is formed in F1, and the flop arrays are written from registers in F2. The flow
-table operation and the per-flow enable, stale, linked and given-back bits are
-in ``jtg_sched_table``, and both the stale and the enable bit of the commit are
+table operation, the per-flow enable, stale, linked and given-back bits and the
+run start sequencer are in ``jtg_sched_table``, and both the stale and the enable bit of the commit are
 forwarded from a flow write in that cycle. The
 port's single cell store is written at the end of F1 and read for the
 committed cell, and the queues carry dues only. The paced due is formed from
