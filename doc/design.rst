@@ -423,8 +423,9 @@ predicted credit flags.
    registered as the selection.
 
 Credit is not used in the order stage, and the select stage uses exactly
-``C(c) > 0``. A commit in ``c`` requires that no commit took place in ``c - 1``
-(a drop is no commit), so ``chosen(c - 1) = 0`` and
+``C(c) > 0``. A commit in ``c`` requires that the commit stage's flag of a commit
+in the last cycle is clear. Every commit sets it, a drop included, so no cell was
+chosen in ``c - 1``, ``chosen(c - 1) = 0`` and
 ``C(c) = min(C(c - 1) + returned(c - 2), K(c - 1))``, where ``K(c - 1)`` is
 ``CREDIT_INIT`` as it stands in ``c - 1``. When ``c - 1`` is a load cycle (the
 ``LOAD`` phase of a resynchronization), ``C(c) = K(c - 1)``. Because
