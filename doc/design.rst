@@ -245,11 +245,15 @@ registered, so the word select that feeds the slot write and the link write
 starts at a flop.
 
 Each queue also keeps its size class, one of empty, one cell, two cells and three
-or more. A queue has two cells when its second is its tail, which is tested when
-the second is loaded. The load compares with the tail as it stood before the
-cycle, and a merge or move of the load cycle then acts on the loaded queue, so
-an append in that cycle leaves three or more. A pop of a queue with three or more cells leaves the class
-two or more until the refill lands, and the merge and move rows below use that
+or more. A merge or move sets the class from the class it finds and the size of
+the list it brings, as the table below gives, and never compares with the
+queue's tail. A slot list has one cell when its head is its tail, and two when
+its second is its tail. Only a refill load compares with the tail. The queue then
+has two cells when the loaded second is its tail, and three or more otherwise. The
+load compares with the tail as it stood before the cycle, and a merge or move of
+the load cycle then acts on the loaded queue, so an append in that cycle leaves
+three or more. A pop of a queue with three or more cells keeps that class, with
+the refill pending, until the refill lands, and the merge and move rows below use that
 class, not the valid bit of the second register, because the second is empty
 while its refill is pending.
 
@@ -266,17 +270,19 @@ while its refill is pending.
        the commit cycle, loaded at the end of ``c + 1``)
    * - merge into an empty queue
      - head and second from the slot word, due from the merge registers, tail
-       from the slot word
+       from the slot word. One cell for a one-cell list, two for a two-cell
+       list, otherwise three or more
    * - merge into a queue with one cell
-     - second takes the list head, tail updated, no link write
+     - second takes the list head, tail updated, no link write. Two cells for a
+       one-cell list, otherwise three or more
    * - merge into a queue with two or more cells (refill pending included)
-     - link write ``next[tail] = list head``, tail updated
+     - link write ``next[tail] = list head``, tail updated, three or more
    * - move into an empty late queue
-     - head from the holding entry (flow, due)
+     - head from the holding entry (flow, due), one cell
    * - move into a late queue with one cell
-     - second from the holding entry
+     - second from the holding entry, two cells
    * - move into a late queue with two or more cells (refill pending included)
-     - link write ``next[tail] = flow``, tail updated
+     - link write ``next[tail] = flow``, tail updated, three or more
 
 A pop and a merge of the same wheel queue in one cycle act in the order pop, then
 merge, and a pop and a move of the same late queue in the order pop, then move.
