@@ -144,9 +144,10 @@ Pipeline
      - ``c - 2``
      - ``lt[i][k]`` (due of item ``i`` below due of item ``k``) for the 26 items,
        and per item the eligibility bits ``due <= now + 3`` and ``due <= now + 4``
-     - 48-bit compare of two registers, or a three-operand compare of a sum of
-       registers. The outcomes with and without a commit are compared in
-       parallel and the commit picks one in front of each register
+     - 48-bit compare of two registers or of a register and a pick of
+       registers, or a three-operand compare of a sum of registers. The
+       outcomes with and without a commit are compared in parallel and the
+       commit picks one in front of each register
    * - select
      - ``c - 1``
      - selection record: item index, flow, channel, source, due, valid
@@ -336,10 +337,12 @@ the first cell of the formation slot (the successor, or an enabled flow's
 first cell without a commit). Every other item is a register or a 2:1
 pick of registers. The stage compares both outcomes of the commit from
 registers, and the commit bit picks between them in front of each order and
-eligibility register. No compare waits for the commit. Every compare is made on
-the register values, and the entry that a placement takes and the popped head
-each pick among the results: the entry takes the placed cell's order and
-eligibility bits, and the popped head those of its next due.
+eligibility register. No compare waits for the commit. The popped head's next
+due is a single operand, picked from registers by the registered selection, and
+one row compares it with every item and gives its eligibility. The popped head's
+row and column take the results of that row. The entry that a placement takes
+picks the placed cell's order and eligibility bits among the results, in place
+of those of its own row.
 
 .. list-table:: Compare sets of the order stage
    :header-rows: 1
@@ -353,8 +356,9 @@ eligibility bits, and the popped head those of its next due.
        out
      - always, except for the pairs below
    * - popped head
-     - the popped head's next due against every other unpopped item, and its
-       eligibility
+     - the popped head's next due, one operand picked from the seconds' dues and
+       the merge due by the selection's source bits, against every other
+       unpopped item, and its eligibility
      - with a commit, for the row and column of the popped head
    * - enabled cell
      - enable base plus offset against every unpopped item, and its eligibility
