@@ -976,14 +976,15 @@ The next pointers stay in flip-flops. One port's array of 512 x 9 bits with 19
 write ports and 2 read ports synthesizes to 76,757 cells, 4,969 of them
 flip-flops, and 10,241 um2 (``make synth-unit UNIT=jtg_sched_links`` at the
 default size, on the RTL of 9cfb7be). Its worst path runs from a read address
-at the unit's input to the read data at its output, through both port budgets,
-and meets the clock by 190.3 ps by the timing report and by 2.7 ps by the
-estimate. The decode of the registered requests into the array meets it by
-1,479 ps by the estimate. Within the scheduler the read address of a refill
-arrives late, from the commit's pop, and that path misses in unit synthesis
-(``make synth-unit UNIT=jtg_sched``, same RTL) by 56 ps at the due store's read
-address and by 106 ps at the queues' refill register. The next values merged
-into the multiplexer cost that path about 20 ps. No RAM organization of
+at the unit's input to the read data at its output. The decode of the
+registered requests into the array starts at the request registers. Within the
+scheduler the read address of a refill does not depend on the commit. It is the
+second of the queue that the registered selection names, picked from the queue
+registers by the selection's source bits. The read data is the due store's read
+address and the data of the queues' refill registers, and the commit drives
+only the due store's read enable and the enables of those registers. The refill
+path therefore runs from registers through the channel pick and the 512-way
+read multiplexer. No RAM organization of
 the PDK's one-read one-write register files takes its writes. A scanned fine
 slot brings up to eight channel lists in one cycle, and each list that joins a
 queue of two or more cells writes ``next[tail]`` of its own queue, so eight
