@@ -169,12 +169,28 @@ package jtg_sched_pkg;
     return half_t'(xorshift_step(state) >> HalfBits);
   endfunction
 
+  // carry into the sign bit of a + b + carry
+  // Synthesis maps an add to a ripple chain, so the carry is formed by a prefix network.
+  function automatic logic top_carry(cycle_t a, cycle_t b, logic carry);
+    logic [CycleBits-1:0] carry_generate;
+    logic [CycleBits-1:0] carry_propagate;
+    carry_generate  = {a[CycleBits-2:0] & b[CycleBits-2:0], carry};
+    carry_propagate = {a[CycleBits-2:0] ^ b[CycleBits-2:0], 1'b0};
+    for (int level = 0; level < $clog2(CycleBits); level++) begin
+      for (int position = CycleBits - 1; position >= (1 << level); position--) begin
+        carry_generate[position] = carry_generate[position] ||
+            (carry_propagate[position] && carry_generate[position-(1<<level)]);
+        carry_propagate[position] = carry_propagate[position] &&
+            carry_propagate[position-(1<<level)];
+      end
+    end
+    return carry_generate[CycleBits-1];
+  endfunction
+
   // Run cycles are compared by the sign of their modular difference, which is
   // exact for any two values less than 2^47 apart, across 2^47 and 2^48 too.
   function automatic logic cycle_lt(cycle_t a, cycle_t b);
-    cycle_t difference;
-    difference = a - b;
-    return difference[CycleBits-1];
+    return a[CycleBits-1] ^ ~b[CycleBits-1] ^ top_carry(a, ~b, 1'b1);
   endfunction
 
   function automatic logic cycle_le(cycle_t a, cycle_t b);
@@ -186,12 +202,10 @@ package jtg_sched_pkg;
     cycle_t inverse;
     cycle_t sum;
     cycle_t carry;
-    cycle_t difference;
     inverse = ~x;
     sum = a ^ b ^ inverse;
     carry = ((a & b) | (a & inverse) | (b & inverse)) << 1;
-    difference = sum + carry + cycle_t'(1);
-    return difference[CycleBits-1];
+    return sum[CycleBits-1] ^ carry[CycleBits-1] ^ top_carry(sum, carry, 1'b1);
   endfunction
 
   function automatic logic sum_eq(cycle_t a, cycle_t b, cycle_t x);
