@@ -1084,8 +1084,10 @@ the sign of the 48-bit difference: ``a < b`` when bit 47 of ``a - b`` is set. Th
 exact whenever the two values are less than 2^47 cycles (about 4.2 days) apart,
 whatever their absolute values, so it holds across run cycle 2^47 and for every
 lag of a cell behind ``now`` up to that distance, including lags beyond 2^31
-cycles. The difference is split into 24-bit halves ahead of the register, with
-both high differences formed and one picked by the low borrow. The eligibility
+cycles. Synthesis maps a subtraction to a ripple chain, so the carry into bit 47
+is formed by a parallel-prefix network of six levels, and the three-operand
+compares of the order stage take the same network after their 3:2 compressor.
+The eligibility
 bits compare against the registers ``now + 3`` and ``now + 4``, which wrap with
 the run cycle. The builder's due test takes the sign of ``limit - due`` in the
 same way, with the limit registered from a copy of the run cycle at ``now + 3``,
