@@ -975,7 +975,7 @@ reset.
 The next pointers stay in flip-flops. One port's array of 512 x 9 bits with 19
 write ports and 2 read ports synthesizes to 76,757 cells, 4,969 of them
 flip-flops, and 10,241 um2 (``make synth-unit UNIT=jtg_sched_links`` at the
-default size, on the RTL of 9cfb7be). Its worst path runs from a read address
+default size, on the RTL of 2cb0947). Its worst path runs from a read address
 at the unit's input to the read data at its output. The decode of the
 registered requests into the array starts at the request registers. Within the
 scheduler the read address of a refill does not depend on the commit. It is the
@@ -1146,11 +1146,12 @@ Size by sub-unit
 ~~~~~~~~~~~~~~~~
 
 One port's scheduler at the default size, each sub-unit synthesized alone
-with ``make synth-unit UNIT=...`` on the RTL of d0ff360 (the link store with
+with ``make synth-unit UNIT=...`` on the RTL of 2cb0947 (the link store with
 the 19 write ports and 2 read ports that the scheduler gives it). The
-formation's figures include its flop arrays and the random gap logic, which
-it instantiates. The whole scheduler (``make synth-unit UNIT=jtg_sched``)
-gave 302,517 cells, 42,750 flip-flops and 126 macros on the same RTL.
+formation's figures include the flow table unit, its flop arrays and the
+random gap logic, which it instantiates. The whole scheduler (``make
+synth-unit UNIT=jtg_sched``) gave 313,217 cells, 43,191 flip-flops and 126
+macros on the same RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1160,77 +1161,87 @@ gave 302,517 cells, 42,750 flip-flops and 126 macros on the same RTL.
      - Flip-flops
      - Macros
      - Area (um2)
-   * - ``jtg_sched_form`` (with ``jtg_sched_fields`` and ``jtg_sched_gap``)
-     - 111,097
-     - 27,917
+   * - ``jtg_sched_form`` (with ``jtg_sched_table``, ``jtg_sched_fields`` and
+       ``jtg_sched_gap``)
+     - 118,740
+     - 28,052
      - 28
-     - 24,476
+     - 24,833
    * - ``jtg_sched_fields``
-     - 92,069
-     - 24,258
+     - 90,808
+     - 24,256
      - 0
-     - 13,882
+     - 13,664
    * - ``jtg_sched_links``
-     - 73,297
-     - 4,608
+     - 76,757
+     - 4,969
      - 0
-     - 10,053
+     - 10,241
    * - ``jtg_sched_order``
-     - 50,537
-     - 928
+     - 62,115
+     - 926
      - 0
-     - 5,989
+     - 6,931
    * - ``jtg_sched_wheel``
-     - 21,371
-     - 3,793
+     - 21,063
+     - 3,757
      - 76
-     - 24,118
+     - 24,079
+   * - ``jtg_sched_table``
+     - 16,204
+     - 2,291
+     - 0
+     - 2,180
    * - ``jtg_sched_profile``
-     - 9,074
-     - 2,349
+     - 9,051
+     - 2,347
      - 6
-     - 2,692
+     - 2,687
    * - ``jtg_sched_select``
-     - 8,569
+     - 8,157
      - 293
      - 0
-     - 1,162
+     - 1,121
    * - ``jtg_sched_commit``
-     - 854
+     - 859
      - 25
      - 8
      - 2,300
    * - ``jtg_sched_hold``
-     - 1,254
-     - 408
+     - 1,234
+     - 402
      - 0
-     - 186
+     - 183
    * - ``jtg_sched_run``
-     - 1,207
-     - 123
+     - 1,203
+     - 122
      - 0
-     - 144
+     - 143
    * - ``jtg_sched_slip``
      - 1,152
      - 204
      - 8
      - 2,359
    * - ``jtg_sched_queue`` (one of eight)
-     - 1,043
+     - 1,056
      - 265
      - 0
-     - 179
+     - 181
 
 Timing risks
 ~~~~~~~~~~~~
 
 The select stage is the longest path: mover and late-head selection, offer
 selection, channel order from one-hot picks of order bits, the credit mask and a
-26-way record mux, about 20 gate levels. The commit stage's partial products sit
-behind two 512-entry reads and a 64-entry mux. The order stage's successor
-compares sit behind the delta read. F1 carries a five-operand carry-save tree
-before a 72-bit carry chain, after RAM read data. These four paths are to be
-checked first in synthesis.
+26-way record mux. Its worst paths start at the channel of a holding entry or of
+the cell placed in the select cycle, whose compares with each channel feed the
+movers. In ``make synth`` on 2cb0947 they miss by up to -169.3 ps by the timing
+report (44 levels), and they are 193 of its 217 failing endpoints. The order
+stage's successor compares sit behind the delta read and its forward from F2 (4
+endpoints, -108.7 ps from the F2 flow register), and the formation's successor
+due behind the same read (20 endpoints, -10.7 ps). Synthesis maps every add and
+subtraction to a ripple chain, so the wide sums of the formation and the due
+compares are prefix networks written out in the RTL.
 
 The commit arrives late from the quiesce flag and ``desc_ready`` and picks
 some 3,000 loads: the order and eligibility registers, every queue register and

@@ -502,6 +502,58 @@ open, which the manual now settles.
        stamp registers no reset.
      - ``test_builder_verifier``, ``make synth-unit UNIT=jtg_builder``
 
+Two later changes of the commit and order stages were written into the
+manual and built before they were reviewed: the next-pointer write of a merge
+or move follows the queue before the pop, so no write enable depends on the
+commit, and the order stage compares the popped head's next due as one operand
+picked from registers. A reviewer with the requirements, the interface
+specification and the scheduler section of the manual then worked pops meeting
+merges and moves of one queue with one, two and three cells, back-to-back
+commits with refills, a drop, a stop and a reset with a write request in flight,
+and the migration walk meeting an append. It found no fault. Rows L10 to L13 are
+the points it found open, which the manual now settles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - L10
+     - "A drop is no commit" in the select stage's credit rule could be read to
+       allow a commit in the cycle after a drop.
+     - low
+     - The manual states that every commit, a drop included, sets the
+       last-commit flag, which blocks the next cycle, so no cell was chosen in
+       ``c - 1``.
+     - ``test_top_sched_hazards``, ``test_sched``
+   * - L11
+     - Applied to a merge, the tail compare that sets a refill's size class
+       would mark a pop and a one-cell merge into a two-cell queue as three or
+       more, and the next refill would read a stale pointer.
+     - medium
+     - The manual gives the size class of every merge and move row from the
+       class it finds and the list it brings. Only a refill load compares with
+       the tail, which is what the RTL does.
+     - ``jtg_sched_list`` tasks ``linked`` and ``heads``, ``test_sched``
+   * - L12
+     - The refill's read address was described both as waiting for the
+       commit's pop and as independent of the commit.
+     - low
+     - The manual states that the read is addressed from the queue registers
+       by the selection's source bits, and the commit drives only enables.
+     - ``make synth-unit UNIT=jtg_sched`` (no failing path in the commit or
+       link units)
+   * - L13
+     - Whether the popped head is compared as one picked operand or by a pick
+       among compare results was stated both ways.
+     - low
+     - The manual states one picked operand and one compare row, as built.
+     - Description only
+
 Statistics reserved slots
 -------------------------
 

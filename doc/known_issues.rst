@@ -14,48 +14,39 @@ Timing and area
    * - Issue
      - Reason or figure
    * - 384 MHz is not met by the whole design
-     - ``make synth`` of the default build on the RTL of d0ff360 (3,072,703
-       cells) misses by -472.2 ps by the timing report, from a flow register
-       of a scheduler's formation (``f2_flow_q``) to a partial product of the
-       random gap (``f1_part_high_q``), 46 levels, and by -39.6 ps by the
-       estimate, from the wheel's placed flow register to its link write
-       output (``link_next_o``), two cells that the estimate gives 195 ps to
-       leave the wheel. Of the 5,881 failing endpoints of the timing report,
-       5,879 are in the schedulers, most of them starting at the profile
-       index register of the formation slot (4,101) and at the formation's
-       ideal register (1,116), and 2 are in a checker (-0.4 ps). No path
-       starts at a run cycle register: every reader of the run cycle keeps its
-       own copy (Jasmine-TG design, section Run cycle and its copies). Two
-       attempts were made on that structure, first with the copies as
-       counters of their own, and then with their segment carries and outputs
-       registered, the next pointers' written value formed as an or of single
-       writers and the select stage's record read out beside the winner's
-       search. The best build of the second attempt, before the scheduler's
-       own logic moved into its run and commit units, gave -463.5 ps and
-       -39.6 ps. The timing report takes wires by fan-out before any
-       buffering, and synthesis, which optimizes against the estimate, leaves
-       long chains behind high-fanout registers where the estimate has slack.
+     - ``make synth`` of the default build on the RTL of 2cb0947 (3,259,662
+       cells) meets the clock by the estimate with 6.2 ps to spare and misses
+       by -169.3 ps by the timing report, from the channel of a holding entry
+       (``u_hold.channel_q``) to the selected due (``u_select.sel_due_o``), 44
+       levels. All 217 failing endpoints are in the schedulers: 193 in the
+       select stage (the worst above, and -125.3 ps from the placed cell's
+       channel register ``u_form.f2_channel_q``), 4 in the order stage (-108.7
+       ps from the formation's F2 flow register through the successor's delta
+       forward) and 20 in the formation (-10.7 ps, the same start). The
+       formation's cycle plan (arrays addressed from registers, the random
+       spread's product in F1, the arrays written from F2), the commit formed
+       from both outcomes and the next pointers' write stage were built first,
+       and each unit then had two timing attempts. The first whole-design
+       build of that structure, with the formation's prefix adders, gave
+       -243.8 ps by the timing report and -37.7 ps by the estimate (RTL of
+       370f3b0), with the order stage's ripple compares worst. The second
+       added a prefix carry to every due compare (2cb0947). The select
+       stage's paths decode each 3-bit channel register into eight compares
+       behind an inverter with some twenty loads. A one-hot copy of the held
+       and placed channels for the select stage would take that decode off
+       the path, and is not built.
    * - 384 MHz is not met by one port's flow scheduler alone
-     - ``make synth-unit UNIT=jtg_sched`` on the RTL of d0ff360 (302,517 cells)
-       meets the clock by the estimate with 39.4 ps to spare and misses by
-       -436.8 ps by the timing report, from the ``quiesce_i`` input through
-       the commit to a partial product of the random gap (``f1_part_low_q``),
-       48 levels. Of its 2,224 failing endpoints, 696 start at the inputs
-       ``quiesce_i`` and ``desc_ready_i``, which flops of the credit manager
-       and the builder drive in the chip but which get the unit's 30 % input
-       budget here, and 1,306 at the formation's mode register ``f1_mode_q``.
-       The select stage misses by -100.2 ps from a holding entry's flag
-       (``fresh_q``) to the selected due.
-   * - Builder stamp sum misses by the timing report at the unit's ports
-     - ``make synth-unit UNIT=jtg_builder`` on the RTL of d0ff360 gives
-       -112.2 ps from ``time_ahead_i`` to ``stamp_time_q`` (+16.5 ps by the
-       estimate) under the chip's 30 % input budget. In the chip that input
-       comes from flops of the time base, and the builder meets the clock in
-       the whole design (+134.2 ps by the timing report).
+     - ``make synth-unit UNIT=jtg_sched`` on the RTL of 2cb0947 (313,217 cells)
+       meets the clock by the estimate with 70.2 ps to spare and misses by
+       -218.8 ps by the timing report, from the placed cell's channel register
+       (``u_form.f2_channel_q``) to the selected due, 39 levels. All 57 failing
+       endpoints are on that path. No failing path starts at the inputs
+       ``quiesce_i`` and ``desc_ready_i`` any more.
    * - Scheduler next pointers are flip-flops
      - The requirements keep the wheel's flow lists in SRAM. The next pointers
-       of a port are flip-flops with 19 write ports, 73,297 cells at the
-       default size (``make synth-unit UNIT=jtg_sched_links``), because no
+       of a port are flip-flops with 19 write ports, 76,757 cells at the
+       default size on the RTL of 2cb0947 (``make synth-unit
+       UNIT=jtg_sched_links``), because no
        organization of the one-read one-write register files takes the writes
        of one cycle (design manual, Flow scheduler, Cell store and next
        pointers).
@@ -66,6 +57,14 @@ Timing and area
        its ports. A path through logic on both sides of a unit boundary is
        timed in full only by synthesis of the top (``make synth``, the row on
        the whole design above).
+   * - The units changed since d0ff360 are not laid out on the current RTL
+     - The layout table of the README comes from the RTL of d0ff360. The
+       builder and the scheduler's commit, formation, formation arrays,
+       holding set, links, order, profile, queue, run, select and wheel units
+       have changed since, the flow table unit (``jtg_sched_table``) is new,
+       and none of them has been laid out or proved equal after layout on the
+       current RTL. The netlist run from X (``make netlist-test``) was last
+       made on d0ff360 as well.
    * - The queue and the holding set need a hold repair of their own
      - Nearly every output of these units comes straight from a register, and
        at the fast corner each such output needs several hold buffers to meet
@@ -139,6 +138,13 @@ Verification
      - The register port may accept from cycle 0, and the design first accepts
        in cycle 1. ``test_top_reset`` requires only that an access presented in
        cycle 0 completes with ``OKAY`` and takes effect.
+   * - A shadow profile write performed in the cycle of an apply is not
+       ordered by the specification
+     - The specification keeps a shadow write issued during the refill that
+       follows an apply, but does not say which table a write performed in the
+       apply cycle itself reaches. The design writes the new shadow table and
+       keeps the value (Jasmine-TG design, Flow scheduler, Formation). No test
+       performs a shadow write in that cycle.
    * - ``irq_o`` is checked within four cycles of a register write
      - The specification gives no cycle in which an ``ERR`` or ``ERR_MASK`` write
        takes effect, so ``test_top_errors`` allows four cycles after ``BVALID``.

@@ -15,13 +15,16 @@ software is [sw/jtg_regs.h](sw/jtg_regs.h).
 ## Status
 
 The block is not released, because it does not meet the 384 MHz clock. The
-whole design misses by -472.2 ps by the timing report and by -39.6 ps by
-the synthesis estimate (`make synth`), and one port's flow scheduler alone
-misses by the timing report (`make synth-unit UNIT=jtg_sched`). Every unit of
-the layout table routes clean and meets both corners, and every routed netlist
-is proved equal to its RTL. Every unit and feature of the requirements is
-built and runs at the top level, and no data corruption or hang is known. The
-figures below come from the RTL of revision d0ff360.
+whole design meets it by the synthesis estimate (+6.2 ps) and misses by
+-169.3 ps by the timing report (`make synth`), in the select stage of the
+flow schedulers, and one port's flow scheduler alone misses by the timing
+report as well (`make synth-unit UNIT=jtg_sched`). The layout table and the
+netlist run from X come from an earlier RTL, d0ff360, on which every unit
+routed clean, met both corners and was proved equal to its RTL. Most of the
+scheduler's units and the builder have changed since and are not laid out
+on the current RTL. Every unit and feature of the requirements is built and
+runs at the top level, and no data corruption or hang is known. The
+synthesis figures below come from the RTL of revision 2cb0947.
 
 ## Block diagram
 
@@ -63,7 +66,7 @@ figures below come from the RTL of revision d0ff360.
 | Feature | Checked by |
 |---|---|
 | Cell format: header with CRC-16 check, PRBS31 payload, zlib CRC-32 trailer, 64 to 256 bytes | `test_builder_verifier`, every top-level test |
-| Emission rule: two-level timing wheel (1,024 fine and 1,024 coarse slots), wheel, holding and late queues per channel, choice two cycles ahead, each first-beat accept cycle equal to the model's | `test_sched`, `test_top_constant_rate`, `test_top_back_to_back`, `test_top_profiles`, `test_top_full_ports`, `test_top_sched_hazards`, `test_top_start_writes` |
+| Emission rule: two-level timing wheel (1,024 fine and 1,024 coarse slots), wheel, holding and late queues per channel, choice two cycles ahead, each first-beat accept cycle equal to the model's | `test_sched`, `test_sched_links`, `test_top_constant_rate`, `test_top_back_to_back`, `test_top_profiles`, `test_top_full_ports`, `test_top_sched_hazards`, `test_top_start_writes` |
 | Profiles: constant, on/off bursts, linear ramp, uniform random, credit-paced, 48.24 ideal times, shadow tables applied at a programmed time, profile state kept across applies | `test_sched`, `test_top_profiles`, `test_top_profile_state` |
 | Per-flow slip statistics | `test_sched`, top-level tests (slip table against the model) |
 | Credits: counters, sideband, overflow, starvation, quiesce and resynchronize | `test_credit`, `test_top_credits`, `test_top_credit_recovery`, `test_top_starvation`, `test_top_profiles` |
@@ -166,7 +169,10 @@ queue and the holding set repair hold a second time after the clock tree
 Every row below is measured by `make pnr PNR_UNIT=unit` and `make pnr-equiv
 PNR_UNIT=unit` on the RTL of revision d0ff360. Cells exclude fill and
 tap cells, and are counted after layout, with the clock tree and the repair
-buffers.
+buffers. The builder and the scheduler's units other than the slip table
+have changed since then and have not been laid out again, and the flow table
+unit (`jtg_sched_table`), which the formation holds, is in the layout list
+without a row yet.
 
 | Unit | Cells | Area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted | Routed netlist equal to RTL |
 |---|---|---|---|---|---|---|---|---|---|
@@ -216,7 +222,7 @@ by synthesis of the top (see the known issues).
 | Line and branch coverage at least 90%, every cover point of the test plan hit | 99.8% of lines (2,965 of 2,971), 99.2% of branches (1,091 of 1,100), 23 of 23 cover points | `make coverage` in `.ci/run` on d0ff360, every case of its list |
 | RTL mutants killed by the named test | 29 of 32 killed, 2 proved equivalent (`verifier.01`, `sched.05`), 1 waived as equivalent (`sched.08`), none open | `make mutants` in `.ci/run` on d0ff360, every row |
 | Snapshot copy within 4,096 cycles | about 180 cycles (2 ports, 256 flows) and 250 cycles (default), worst 2,126 at full load on one flow in the unit test | `make test` (`test_top_rx_snapshot`, `test_stats`) |
-| 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | not met: the whole design misses by -472.2 ps by the timing report and -39.6 ps by the estimate, in the flow scheduler (see Synthesis below) | `make synth`, `make synth-unit` |
+| 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | not met: the whole design meets it by the estimate (+6.2 ps) and misses by -169.3 ps by the timing report, in the flow scheduler's select stage (see Synthesis below) | `make synth`, `make synth-unit` on 2cb0947 |
 
 ### Synthesis
 
@@ -232,32 +238,31 @@ budgets of 30 % of the cycle each.
 
 | Unit | Cells | Macros | Area (um2) | Slack, timing report (ps) | Slack, estimate (ps) | Worst path of the timing report | Slack in the whole design, timing report (ps), by `make synth` | Measured by |
 |---|---|---|---|---|---|---|---|---|
-| `jtg_sched` | 302,517 | 126 | 75,931 | -436.8 | 39.4 | `quiesce_i` to `u_form.f1_part_low_q`, 48 levels | -472.2 | `make synth-unit UNIT=jtg_sched` |
-| `jtg_builder` | 9,334 | 0 | 1,440 | -112.2 | 16.5 | `time_ahead_i` to `stamp_time_q`, 40 levels | 134.2 | `make synth-unit UNIT=jtg_builder` |
-| `jtg_verifier` | 12,298 | 0 | 1,842 | 505.3 | 149.2 | `in_cell_q` to `crc_q`, 22 levels | 487.4 | `make synth-unit UNIT=jtg_verifier` |
-| `jtg_timebase` | 3,751 | 0 | 691 | 315.3 | 451.8 | `arm_i` to `g_event[0].u_event.low_reached_q`, 22 levels | 110.9 | `make synth-unit UNIT=jtg_timebase` |
-| `jtg_credit` | 23,597 | 0 | 3,024 | 107.9 | 274.6 | `port_idle_i` to `g_port[7].u_port.drain_q`, 29 levels | 426.3 | `make synth-unit UNIT=jtg_credit` |
-| `jtg_control` | 39,960 | 0 | 5,426 | 793.2 | 123.6 | `u_axil.read_addr_q` to `u_axil.rdata_q`, 23 levels | 167.3 | `make synth-unit UNIT=jtg_control` |
-| `jtg_checker` | 9,761 | 14 | 5,049 | 66.7 | 74.0 | `u_slow_queue.head_q` to `u_slow_queue.stored_q`, 41 levels | -0.4 | `make synth-unit UNIT=jtg_checker` |
-| `jtg_slowpath` | 42,036 | 0 | 6,094 | 186.4 | 143.3 | `g_port[3].u_stage.read_pointer_q` to `move_record_q`, 32 levels | 502.7 | `make synth-unit UNIT=jtg_slowpath` |
-| `jtg_stats` | 52,738 | 58 | 24,154 | 102.5 | 8.3 | `rx_event_i` to `u_ports.snap_q[12]`, 29 levels | 206.3 | `make synth-unit UNIT=jtg_stats` |
+| `jtg_sched` | 313,217 | 126 | 76,599 | -218.8 | 70.2 | `u_form.f2_channel_q` to `u_select.sel_due_o`, 39 levels | -169.3 | `make synth-unit UNIT=jtg_sched` |
+| `jtg_builder` | 9,471 | 0 | 1,461 | 188.9 | 272.4 | `desc_i` to `staged_due_ok_q`, 36 levels | 179.6 | `make synth-unit UNIT=jtg_builder` |
+| `jtg_verifier` | 12,298 | 0 | 1,842 | 505.3 | 149.2 | `in_cell_q` to `crc_q`, 22 levels | 479.9 | `make synth-unit UNIT=jtg_verifier` |
+| `jtg_timebase` | 3,751 | 0 | 691 | 315.3 | 451.8 | `arm_i` to `g_event[0].u_event.low_reached_q`, 22 levels | 387.4 | `make synth-unit UNIT=jtg_timebase` |
+| `jtg_credit` | 23,597 | 0 | 3,024 | 107.9 | 274.6 | `port_idle_i` to `g_port[7].u_port.drain_q`, 29 levels | 522.0 | `make synth-unit UNIT=jtg_credit` |
+| `jtg_control` | 39,960 | 0 | 5,426 | 793.2 | 123.6 | `u_axil.read_addr_q` to `u_axil.rdata_q`, 23 levels | 294.8 | `make synth-unit UNIT=jtg_control` |
+| `jtg_checker` | 9,761 | 14 | 5,049 | 66.7 | 74.0 | `u_slow_queue.head_q` to `u_slow_queue.stored_q`, 41 levels | 186.2 | `make synth-unit UNIT=jtg_checker` |
+| `jtg_slowpath` | 42,036 | 0 | 6,094 | 186.4 | 143.3 | `g_port[3].u_stage.read_pointer_q` to `move_record_q`, 32 levels | 276.9 | `make synth-unit UNIT=jtg_slowpath` |
+| `jtg_stats` | 52,738 | 58 | 24,154 | 102.5 | 8.3 | `rx_event_i` to `u_ports.snap_q[12]`, 29 levels | 305.4 | `make synth-unit UNIT=jtg_stats` |
 
-Every row and the whole design's figures below come from the RTL of d0ff360.
-The scheduler's and the builder's misses in the timing report of their units
-start mostly at inputs that flops of other units drive in the chip, under the
-30 % input budget of a unit synthesized alone (see the known issues). The
-whole design is measured by `make synth`, which writes the worst path ending
+Every row and the whole design's figures below come from the RTL of 2cb0947.
+The scheduler's miss in the timing report of its unit and of the whole design
+is the select stage's path from the channel of a placed or held cell to the
+selection (see the known issues). The whole design is measured by `make synth`, which writes the worst path ending
 in each unit to `build/synth/summary.txt` and `build/synth/timing_units.rpt`,
 and the worst 20,000 failing endpoints to `build/synth/failing.rpt`.
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Cells | 3,072,703, of which 538,227 flip-flops | `make synth` |
+| Cells | 3,259,662, of which 541,738 flip-flops | `make synth` |
 | Macros | 1,584 | `make synth` |
-| Area | 875,061 um2 | `make synth` |
-| Worst slack, timing report | -472.2 ps, a flow register of a scheduler's formation (`f2_flow_q`) to a partial product of the random gap (`f1_part_high_q`), 46 levels | `make synth` |
-| Worst slack, estimate | -39.6 ps, ending at a link store write of a wheel (`link_next_o`) | `make synth` |
-| Failing endpoints of the timing report | 5,881, of which 5,879 in the schedulers and 2 in a checker (worst -0.4 ps) | `make synth` |
+| Area | 887,525 um2 | `make synth` |
+| Worst slack, timing report | -169.3 ps, a holding entry's channel (`u_hold.channel_q`) to the selected due (`u_select.sel_due_o`), 44 levels | `make synth` |
+| Worst slack, estimate | +6.2 ps, a statistics pipeline register (`u_flow.s2_hit1_q`) to the next stage (`u_flow.s3_result_q`) | `make synth` |
+| Failing endpoints of the timing report | 217, all in the schedulers: 193 in the select stage (worst -169.3 ps), 4 in the order stage (-108.7 ps) and 20 in the formation (-10.7 ps) | `make synth` |
 
 ### Netlist simulation
 
