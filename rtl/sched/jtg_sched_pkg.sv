@@ -171,11 +171,11 @@ package jtg_sched_pkg;
 
   // carry into the sign bit of a + b + carry
   // Synthesis maps an add to a ripple chain, so the carry is formed by a prefix network.
-  function automatic logic top_carry(cycle_t a, cycle_t b, logic carry);
+  function automatic logic top_carry(logic [CycleBits-2:0] a, logic [CycleBits-2:0] b, logic carry);
     logic [CycleBits-1:0] carry_generate;
     logic [CycleBits-1:0] carry_propagate;
-    carry_generate  = {a[CycleBits-2:0] & b[CycleBits-2:0], carry};
-    carry_propagate = {a[CycleBits-2:0] ^ b[CycleBits-2:0], 1'b0};
+    carry_generate  = {a & b, carry};
+    carry_propagate = {a ^ b, 1'b0};
     for (int level = 0; level < $clog2(CycleBits); level++) begin
       for (int position = CycleBits - 1; position >= (1 << level); position--) begin
         carry_generate[position] = carry_generate[position] ||
@@ -190,7 +190,7 @@ package jtg_sched_pkg;
   // Run cycles are compared by the sign of their modular difference, which is
   // exact for any two values less than 2^47 apart, across 2^47 and 2^48 too.
   function automatic logic cycle_lt(cycle_t a, cycle_t b);
-    return a[CycleBits-1] ^ ~b[CycleBits-1] ^ top_carry(a, ~b, 1'b1);
+    return a[CycleBits-1] ^ ~b[CycleBits-1] ^ top_carry(a[CycleBits-2:0], ~b[CycleBits-2:0], 1'b1);
   endfunction
 
   function automatic logic cycle_le(cycle_t a, cycle_t b);
@@ -205,7 +205,9 @@ package jtg_sched_pkg;
     inverse = ~x;
     sum = a ^ b ^ inverse;
     carry = ((a & b) | (a & inverse) | (b & inverse)) << 1;
-    return sum[CycleBits-1] ^ carry[CycleBits-1] ^ top_carry(sum, carry, 1'b1);
+    return sum[CycleBits-1] ^ carry[CycleBits-1] ^ top_carry(
+        sum[CycleBits-2:0], carry[CycleBits-2:0], 1'b1
+    );
   endfunction
 
   function automatic logic sum_eq(cycle_t a, cycle_t b, cycle_t x);
