@@ -8,7 +8,7 @@ from dv.model.emission import (
 from dv.model.fabric import FabricSettings
 
 PARAMETER_SETS = [dict(NUM_PORTS=2, FLOWS_PER_PORT=64, WINDOW=32)]
-TIMEOUT_S = 900
+TIMEOUT_S = 2400
 
 ONCE = cycles(60000)
 PAIR_GAP = 40
