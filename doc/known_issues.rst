@@ -182,7 +182,9 @@ Verification
        and mutants 247 s. That is inside the 7,200 s limit by 1,350 s, not by
        the wide margin aimed at. The slowest cases are the Verilator coverage
        runs of ``test_top_rx_late_merge`` (1,277 s with its eight-port build)
-       and ``test_sched_long`` (960 s).
+       and ``test_sched_long`` (960 s). The current revision adds top-level
+       cases, among them the enable sweeps of ``test_top_sched_hazards``,
+       whose wall clock limit is 2,400 s, and has not been run on two cores.
    * - No wait bound of one cell is proved
      - The emission rule lets every cell due no later than a waiting one go
        first, and a gap below one cycle gives a flow many such cells in a row,
