@@ -208,7 +208,6 @@ module jtg_sched_form
   assign f0_read     = choose_i || enable_go;
   assign flow_read   = f0_read || start_read || table_read_go;
 
-
   // RAM data of the cycle after a read, forwarded from a write in the read cycle or in this one.
   // Each read address is compared with the write address on its own and the late commit picks
   // among the results, so the RAM address net is no register's input.

@@ -135,13 +135,6 @@ package jtg_sched_pkg;
     return (seed == '0) ? 32'd1 : seed;
   endfunction
 
-  // due step over a gap from an ideal time with fraction f: ceil(f + gap) - ceil(f)
-  function automatic delta_t gap_delta(logic [FracBits-1:0] fraction, gap_sum_t gap);
-    gap_sum_t sum;
-    sum = gap_sum_t'(fraction) + gap + {{(GapSumBits - FracBits) {|fraction}}, {FracBits{1'b1}}};
-    return delta_t'(sum >> FracBits);
-  endfunction
-
   function automatic cell_len_t clamp_length(cell_len_t length);
     if (length < cell_len_t'(MinCellBytes)) return cell_len_t'(MinCellBytes);
     if (length > cell_len_t'(MaxCellBytes)) return cell_len_t'(MaxCellBytes);

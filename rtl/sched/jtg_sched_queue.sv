@@ -103,6 +103,10 @@ module jtg_sched_queue
     return updated;
   endfunction
 
+  function automatic logic two_or_more(queue_size_e size);
+    return size == QueueTwo || size == QueueMore;
+  endfunction
+
   queue_t wheel_now;
   queue_t late_now;
 
@@ -116,12 +120,8 @@ module jtg_sched_queue
   assign late_due_o         = late_now.head.due;
 
   assign wheel_second_due_o = wheel_q.second.due;
-  assign wheel_two_o        = wheel_q.size == QueueTwo || wheel_q.size == QueueMore;
+  assign wheel_two_o        = two_or_more(wheel_q.size);
   assign late_second_due_o  = late_q.second.due;
-
-  function automatic logic two_or_more(queue_size_e size);
-    return size == QueueTwo || size == QueueMore;
-  endfunction
 
   // merge of a slot list
   logic merge_single;
