@@ -249,10 +249,12 @@ budgets of 30 % of the cycle each.
 | `jtg_stats` | 52,738 | 58 | 24,154 | 102.5 | 8.3 | `rx_event_i` to `u_ports.snap_q[12]`, 29 levels | 305.4 | `make synth-unit UNIT=jtg_stats` |
 
 Every row and the whole design's figures below come from the RTL of 2cb0947.
-The RTL of the current revision (2ba79a8) differs from it only in the declared
-width of the due compares' carry function arguments, whose top bit was unused,
-and `make synth-unit` of the formation, its arrays, the link store, the order
-stage, the wheel and the statistics on it gave the same figures.
+The RTL of 2ba79a8 differs from it only in the declared width of the due
+compares' carry function arguments, whose top bit was unused, and `make
+synth-unit` of the formation, its arrays, the link store, the order stage, the
+wheel and the statistics on it gave the same figures. The current RTL (1cf7254)
+differs from 2ba79a8 only in an unused package function removed and a size
+test written through its helper, and was not synthesized again.
 The scheduler's miss in the timing report of its unit and of the whole design
 is the select stage's path from the channel of a placed or held cell to the
 selection (see the known issues). The whole design is measured by `make synth`, which writes the worst path ending
