@@ -24,11 +24,8 @@ module jtg_prefix_adder #(
     carry_generate  = {a_i & b_i, carry_i};
     carry_propagate = {half_sum, 1'b0};
     for (int level = 0; level < Levels; level++) begin
-      for (int position = Positions - 1; position >= (1 << level); position--) begin
-        carry_generate[position] = carry_generate[position] ||
-            (carry_propagate[position] && carry_generate[position-(1<<level)]);
-        carry_propagate[position] = carry_propagate[position] && carry_propagate[position-(1<<level)];
-      end
+      carry_generate  = carry_generate | (carry_propagate & (carry_generate << (1 << level)));
+      carry_propagate = carry_propagate & (carry_propagate << (1 << level));
     end
   end
 

@@ -170,12 +170,8 @@ package jtg_sched_pkg;
     carry_generate  = {a & b, carry};
     carry_propagate = {a ^ b, 1'b0};
     for (int level = 0; level < $clog2(CycleBits); level++) begin
-      for (int position = CycleBits - 1; position >= (1 << level); position--) begin
-        carry_generate[position] = carry_generate[position] ||
-            (carry_propagate[position] && carry_generate[position-(1<<level)]);
-        carry_propagate[position] = carry_propagate[position] &&
-            carry_propagate[position-(1<<level)];
-      end
+      carry_generate  = carry_generate | (carry_propagate & (carry_generate << (1 << level)));
+      carry_propagate = carry_propagate & (carry_propagate << (1 << level));
     end
     return carry_generate[CycleBits-1];
   endfunction
