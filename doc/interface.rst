@@ -309,7 +309,9 @@ event replaces its time. ``STATUS`` shows the armed bits.
        formed in cycles after ``n`` use the new active table. The new shadow is then
        refilled from the new active table during cycles ``n + 1`` to ``n + 64``
        (``APPLY_BUSY``). A shadow write issued meanwhile is performed after the
-       refill, so it is kept.
+       refill, so it is kept. A shadow write performed in cycle ``n`` itself
+       reaches the new shadow table after the refill as well, and not the new
+       active table, so it takes effect at the next apply.
    * - snapshot
      - See Snapshot.
 

@@ -138,13 +138,6 @@ Verification
      - The register port may accept from cycle 0, and the design first accepts
        in cycle 1. ``test_top_reset`` requires only that an access presented in
        cycle 0 completes with ``OKAY`` and takes effect.
-   * - A shadow profile write performed in the cycle of an apply is not
-       ordered by the specification
-     - The specification keeps a shadow write issued during the refill that
-       follows an apply, but does not say which table a write performed in the
-       apply cycle itself reaches. The design writes the new shadow table and
-       keeps the value (Jasmine-TG design, Flow scheduler, Formation). No test
-       performs a shadow write in that cycle.
    * - ``irq_o`` is checked within four cycles of a register write
      - The specification gives no cycle in which an ``ERR`` or ``ERR_MASK`` write
        takes effect, so ``test_top_errors`` allows four cycles after ``BVALID``.
