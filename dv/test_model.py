@@ -512,12 +512,32 @@ def test_burst_position_kept_across_kinds():
     emitter.write_flow(0, FlowConfig(enable=True))
     emitter.schedule_start(0)
     # two cells of a burst, three constant ones and bursts again from position 2
-    emitter.write_profile(0, Profile(length=64, a=cycles(5)), 32)
+    emitter.write_profile(0, Profile(length=64, a=cycles(5)), 31)
     emitter.schedule_apply(32)
     emitter.write_profile(0, bursts, 40)
     emitter.schedule_apply(32 + 10)
     emitter.run_until(32 + 60)
     assert accepts(emitter)[:12] == [0, 2, 4, 9, 14, 19, 21, 31, 33, 35, 37, 47]
+
+
+@pytest.mark.parametrize("written,active,found", [
+    (31, 5, [0, 10, 20, 25, 30, 35, 40, 45]),
+    (32, 10, [0, 10, 20, 30, 40, 45, 50, 55]),
+    (33, 10, [0, 10, 20, 30, 40, 45, 50, 55]),
+])
+def test_shadow_write_around_the_apply(written, active, found):
+    # a write in the apply cycle lands in the new shadow, as one during the refill, and waits for the next apply
+    emitter = make_emitter()
+    set_profile(emitter, 0, Profile(length=64, a=cycles(10)))
+    emitter.write_flow(0, FlowConfig(enable=True))
+    emitter.schedule_start(0)
+    emitter.write_profile(0, Profile(length=64, a=cycles(5)), written)
+    emitter.schedule_apply(32)
+    emitter.schedule_apply(32 + 25)
+    emitter.run_until(32 + 24)
+    assert (emitter.active[0].a, emitter.shadow[0].a) == (cycles(active), cycles(5))
+    emitter.run_until(32 + 80)
+    assert accepts(emitter)[:8] == found
 
 
 @pytest.mark.parametrize("burst,gaps", [(2, [10, 2, 10]), (3, [10, 2, 2]), (6, [2, 2, 10])])

@@ -389,14 +389,15 @@ class Emitter:
         cycle = self.cycle
         returned_now = self.returns.get(cycle, [])
 
-        for when, index, profile in [entry for entry in self.pending_profile_writes if entry[0] == cycle]:
-            self.shadow[index] = profile
-
         for when, port_index, channel, value in [entry for entry in self.pending_ceilings if entry[0] == cycle]:
             self.credit_init[port_index][channel] = value
 
         if cycle in self.pending_applies:
             self.active, self.shadow = self.shadow, [replace(profile) for profile in self.shadow]
+
+        # a shadow write of the apply cycle lands in the new shadow, after the swap and the refill
+        for when, index, profile in [entry for entry in self.pending_profile_writes if entry[0] == cycle]:
+            self.shadow[index] = profile
 
         for when, flow, config in [entry for entry in self.pending_writes if entry[0] == cycle]:
             self._flow_write_now(cycle, flow, config)
