@@ -173,6 +173,10 @@ parameter range below names the other sets. ``test_top_rx_classes`` sends
      - ``test_burst_position_kept_across_kinds``,
        ``test_burst_count_changed_mid_burst``
      - ``test_top_profile_state``
+   * - Shadow profile writes performed before, in and after the apply cycle
+       and during the refill
+     - ``test_shadow_write_around_the_apply``
+     - ``test_top_profile_state``, ``test_top_table_paths``
    * - Choice order: due cycle, wheel before late queue, lower channel
      - ``test_two_flows_same_due_order``, ``test_lower_channel_wins_tie``,
        ``test_holding_and_late_queue_priority``
@@ -448,10 +452,10 @@ drop.
 Profile state
 -------------
 
-``test_top_profile_state`` runs six or eight on/off flows on each of two ports,
-spread over the channels and over start offsets, and changes their profiles
-with applies in mid-run. Every cell, the slip tables and the port counters are
-compared with the model.
+``test_top_profile_state`` changes profiles with applies in mid-run. Its first
+two tests run six or eight on/off flows on each of two ports, spread over the
+channels and over start offsets, and the third one constant-rate flow a port.
+Every cell, the slip tables and the port counters are compared with the model.
 
 .. list-table::
    :header-rows: 1
@@ -468,6 +472,16 @@ compared with the model.
      - Applies lower ``N`` from 8 to 3, from 6 to 0 and from 5 to 2, and later
        raise it to 10, 7 and 9. At least three flows must be beyond the lowered
        ``N - 1``, and at least two must go on past the end of the lowered burst.
+   * - ``ShadowWriteAroundApply``
+     - One flow on each port takes profile 0. Writes of its shadow entry are
+       performed from three cycles before an apply to two cycles after its
+       refill, once with the entry written before the apply and once with it
+       equal to the active entry, and a second apply follows each. The
+       performed cycle is bracketed by ``TBL_CMD`` reads, and two writes whose
+       brackets end and start in the apply cycle must both land in it. The
+       shadow and active entries are read after the refill and after the
+       second apply. A write before the apply cycle must be active at once,
+       every later one only after the second apply.
 
 Writes during the run start
 ---------------------------

@@ -2,7 +2,9 @@ import random
 
 import pyuvm
 
+from dv.env.axil_driver import take_register_port
 from dv.env.jtg_env import JtgTest
+from dv.env.registers import OKAY
 from dv.model.emission import (
     FlowConfig, KIND_CONSTANT, KIND_ON_OFF, KIND_RAMP, KIND_RANDOM, Profile, cycles,
 )
@@ -176,3 +178,211 @@ class BurstCountChanges(ProfileStateTest):
                            f" {beyond}, past the old end {raised_past}")
         board.expect(len(beyond) >= 3, f"only {len(beyond)} flows were beyond the lowered burst count")
         board.expect(len(raised_past) >= 2, f"only {len(raised_past)} flows went past the old end of a burst")
+
+
+@pyuvm.test()
+class ShadowWriteAroundApply(ProfileStateTest):
+    """Shadow writes of a running flow's profile performed from three cycles before an apply to after its refill.
+
+    One flow on each port takes profile 0. Each case arms an apply, issues a write of entry 0 aimed at a
+    distance from the apply cycle, reads the shadow and active entries once the refill is over, applies
+    again and reads them once more. A write performed before the apply cycle reaches the new active
+    table, any later one the new shadow only, and the second apply makes it active. In the first half of
+    the cases entry 0 was written before the apply, so the apply swaps it, and in the second half it
+    still equals the active entry. The performed cycle is the last cycle in which ``TBL_CMD`` reads busy.
+    Reads of ``TBL_CMD`` follow each other three cycles apart at best, so each bracket spans three
+    cycles and lies wholly before or wholly from the apply cycle. The write aimed at the apply cycle runs
+    twice, with brackets that end and start there, so together they leave the apply cycle alone.
+    """
+
+    CYCLE_LIMIT = 40_000
+    SEED = 25
+    DISTANCES = (-3, -2, -1, 0, 0, 1, 2, 3, 4, 65, 66)
+    APPLY_LEAD = 30
+    CALIBRATION_READS = 8
+    READ_TURN = 3
+    SETTLE = 120
+
+    async def bring_up_and_run(self, env):
+        self.driver = take_register_port(env)
+        await super().bring_up_and_run(env)
+
+    @staticmethod
+    def profile(number):
+        return Profile(kind=KIND_CONSTANT, length=64 + 12 * (number % 16),
+                       a=cycles(11 + number % 9 + 0.25 * (number % 4)))
+
+    async def arm_apply(self, cycle):
+        time = self.env.timebase.time(cycle)
+        await self.regs.write64("APPLY_TIME_LO", time)
+        bvalid = await self.regs.control("ARM_APPLY")
+        fire = self.env.timebase.fire_cycle(bvalid, time)
+        self.model.schedule_apply(fire)
+        self.scoreboard.expect(fire == cycle, f"apply aimed at cycle {cycle} fires in {fire}")
+        return fire
+
+    async def timed_write(self, at, reads):
+        """A profile write with TBL_CMD presented in cycle at and reads of TBL_CMD presented in the cycles
+        of reads, then polled until idle. Returns the acceptance cycle and the (cycle, busy) of each read."""
+        regs = self.regs
+        board = self.scoreboard
+        address = regs.address("TBL_CMD")
+        busy = regs.map.mask("TBL_CMD", "BUSY")
+        board.expect(self.cycle < at and self.cycle < min(reads), f"profile write wanted in cycle {at},"
+                                                                  f" ready in {self.cycle}")
+        write = self.driver.issue_write(address, regs.map.table("PROFILE") | regs.map.mask("TBL_CMD", "WRITE"), at)
+        probes = [self.driver.issue_read(address, cycle) for cycle in reads]
+        await write.done.wait()
+        for probe in probes:
+            await probe.done.wait()
+        board.expect(write.resp == OKAY and all(probe.resp == OKAY for probe in probes),
+                     f"profile write in cycle {at}: responses {write.resp}, {[probe.resp for probe in probes]}")
+        late = [(cycle, probe.address_cycle) for cycle, probe in zip(reads, probes) if probe.address_cycle != cycle]
+        board.expect(not late, f"TBL_CMD reads wanted and accepted in cycles {late}")
+        polls = [(probe.address_cycle, bool(probe.value & busy)) for probe in probes]
+        while polls[-1][1]:
+            value, cycle = await regs.read_timed("TBL_CMD")
+            polls.append((cycle, bool(value & busy)))
+            if cycle > write.accepted + 1000:
+                break
+        return write.accepted, polls
+
+    def bracket(self, polls):
+        """The first and last cycle in which the write can have been performed."""
+        busy = [cycle for cycle, seen in polls if seen]
+        idle = [cycle for cycle, seen in polls if not seen]
+        self.scoreboard.expect(busy and idle and max(busy) < min(idle), f"TBL_CMD busy reads out of order {polls}")
+        return (max(busy) if busy else None), (min(idle) - 1 if idle else None)
+
+    async def read_back(self):
+        cycle = self.cycle
+        shadow = await self.regs.table_read("PROFILE", 0, 8)
+        active = await self.regs.table_read("PROFILE", 64, 8)
+        self.readbacks.append(cycle)
+        return cycle, shadow, active
+
+    async def calibrate(self):
+        """Cycles from the acceptance of a profile write to its performing, from writes whose reads are a
+        cycle out of phase."""
+        spare = Profile(length=64, a=cycles(1000))
+        for number, word in enumerate(spare.to_words()[:8]):
+            await self.regs.write("TBL_DATA", word, index=number)
+        await self.regs.write("TBL_INDEX", 63)
+        lows, highs = [], []
+        for phase in range(1, self.READ_TURN + 1):
+            at = self.cycle + 10
+            reads = [at + phase + self.READ_TURN * step for step in range(self.CALIBRATION_READS)]
+            accepted, polls = await self.timed_write(at, reads)
+            low, high = self.bracket(polls)
+            lows.append(low - accepted)
+            highs.append(high - accepted)
+            self.model.write_profile(63, spare, high)
+            self.scoreboard.notes.append(f"calibration write accepted in {accepted}, TBL_CMD reads {polls}")
+        latency = max(lows)
+        self.scoreboard.expect(latency == min(highs), f"profile write performed {lows} to {highs} cycles after"
+                                                      f" its acceptance")
+        return latency
+
+    async def scenario(self):
+        regs = self.regs
+        board = self.scoreboard
+        side = self.env.flows_per_port
+        flows = {
+            0: FlowConfig(enable=True, tag=0, channel=2, profile=0, start_offset=30, seed=0x1234_5678),
+            side + 5: FlowConfig(enable=True, tag=side + 5, channel=6, profile=0, start_offset=37, seed=0x8765_4321),
+        }
+        await self.program([self.profile(0)], flows)
+        self.n0 = await self.start_run(lead=100)
+        await self.bench.wait_cycle(self.n0 + 40)
+        self.readbacks = []
+        latency = await self.calibrate()
+
+        cases = []
+        number = 0
+        for swapped in (True, False):
+            centre = 0
+            for distance in self.DISTANCES:
+                number += 1
+                if swapped:
+                    await self.write_profile(0, self.profile(100 + number))
+                target = self.profile(number)
+                for index, word in enumerate(target.to_words()[:8]):
+                    await regs.write("TBL_DATA", word, index=index)
+                await regs.write("TBL_INDEX", 0)
+                apply = await self.arm_apply(self.cycle + self.APPLY_LEAD)
+                aimed = apply + distance
+                if distance < 0 or distance == 0 and centre:
+                    reads = [aimed - self.READ_TURN + 1, aimed + 1]
+                else:
+                    reads = [aimed, aimed + self.READ_TURN]
+                if distance == 0:
+                    centre += 1
+                accepted, polls = await self.timed_write(aimed - latency, reads)
+                low, high = self.bracket(polls)
+                # a bracket lies on one side of the apply cycle, where each of its cycles gives the same tables
+                self.model.write_profile(0, target, low if low >= apply else high)
+                await regs.wait_status_clear("APPLY_BUSY")
+                first = await self.read_back()
+                again = await self.arm_apply(self.cycle + self.APPLY_LEAD)
+                await self.bench.wait_cycle(again + 1)
+                await regs.wait_status_clear("APPLY_BUSY")
+                await self.bench.wait_cycle(again + self.SETTLE)
+                second = await self.read_back()
+                cases.append(dict(swapped=swapped, distance=distance, target=target, apply=apply, again=again,
+                                  accepted=accepted, polls=polls, low=low, high=high, first=first, second=second))
+
+        await self.bench.wait_cycle(self.cycle + 100)
+        wanted = {}
+        step = self.model.step
+
+        def probed():
+            cycle = self.model.cycle
+            step()
+            if cycle in self.readbacks:
+                wanted[cycle] = (self.model.shadow[0].to_words()[:8], self.model.active[0].to_words()[:8])
+
+        self.model.step = probed
+        await self.drain(stop_at=self.cycle + 20)
+        self.replay()
+        self.check_transmit()
+        for text in self.first_differences():
+            board.notes.append(f"first difference: {text}")
+        await self.check_flows(flows)
+        await self.check_ports()
+        await self.check_credit_counts(exact=True)
+
+        centres = {}
+        for case in cases:
+            apply = case["apply"]
+            where = (f"{'swapped' if case['swapped'] else 'mirrored'} entry, write aimed at apply {apply}"
+                     f" {case['distance']:+d}, accepted in {case['accepted']}, performed in {case['low'] - apply:+d}"
+                     f" to {case['high'] - apply:+d}")
+            board.notes.append(f"{where}, TBL_CMD reads {[(cycle - apply, busy) for cycle, busy in case['polls']]}")
+            distance = case["distance"]
+            if distance < 0:
+                board.expect(case["high"] < apply, f"{where}: not performed before the apply cycle")
+            elif distance > 0:
+                board.expect(case["low"] > apply, f"{where}: not performed after the apply cycle")
+            else:
+                centres.setdefault(case["swapped"], []).append(case)
+            for label, (cycle, shadow, active) in (("after the refill", case["first"]), ("after the second apply",
+                                                                                       case["second"])):
+                model_shadow, model_active = wanted.get(cycle, (None, None))
+                board.expect(shadow == model_shadow, f"{where}: shadow entry 0 {label} {shadow}, model {model_shadow}")
+                board.expect(active == model_active, f"{where}: active entry 0 {label} {active}, model {model_active}")
+            written = case["target"].to_words()[:8]
+            cycle, shadow, active = case["first"]
+            board.expect(shadow == written and (active == written) == (distance < 0),
+                         f"{where}: shadow {shadow} and active {active} after the refill, written {written}")
+            cycle, shadow, active = case["second"]
+            board.expect(shadow == written and active == written,
+                         f"{where}: the write is not active after the second apply, shadow {shadow}, active {active}")
+
+        # the two writes aimed at the apply cycle, one bracket ending and one starting there, land in it
+        for swapped, pair in centres.items():
+            offsets = {case["accepted"] - case["apply"] for case in pair}
+            low = max(case["low"] - case["apply"] for case in pair)
+            high = min(case["high"] - case["apply"] for case in pair)
+            board.expect(len(pair) == 2 and len(offsets) == 1 and low == high == 0,
+                         f"{'swapped' if swapped else 'mirrored'} entry: writes accepted {sorted(offsets)} from the"
+                         f" apply are performed {low:+d} to {high:+d} from it, not in the apply cycle")
