@@ -890,7 +890,8 @@ write.
      - the matching receive error at any port
 
 A bit that is set and written with 1 in the same cycle stays set. ``irq_o`` is the
-registered OR of ``ERR & ERR_MASK``.
+registered OR of ``ERR & ERR_MASK``. An ``ERR`` or ``ERR_MASK`` write whose ``BVALID``
+is first asserted in cycle ``b`` changes ``irq_o`` from cycle ``b + 1``.
 
 Indirect tables
 ---------------

@@ -145,9 +145,6 @@ Verification
        apply cycle itself reaches. The design writes the new shadow table and
        keeps the value (Jasmine-TG design, Flow scheduler, Formation). No test
        performs a shadow write in that cycle.
-   * - ``irq_o`` is checked within four cycles of a register write
-     - The specification gives no cycle in which an ``ERR`` or ``ERR_MASK`` write
-       takes effect, so ``test_top_errors`` allows four cycles after ``BVALID``.
    * - Verilator in CI runs one top-level test with eight ports and none with
        512 flows on two or four ports
      - CI gives Verilator the first parameter set of each module, and only

@@ -237,7 +237,8 @@ parameter range below names the other sets. ``test_top_rx_classes`` sends
      -
      - ``test_top_table_paths``
    * - Every ``ERR`` bit raised by its own cause, ``IRQ_STATUS``, ``irq_o``
-       under each mask, write 1 to clear bit by bit
+       under each mask, write 1 to clear bit by bit, the cycle of ``irq_o``
+       after each ``ERR`` and ``ERR_MASK`` write and after a starvation
      -
      - ``test_top_errors``, ``test_top_rx_late_merge`` (``LATE_MERGE``)
    * - A read and a write of one register in the same cycle, writes to
@@ -606,7 +607,7 @@ Corner cases
        cells it counted by class, and ``ERR`` holds exactly ``SLOW_OVERRUN``
        and ``LATE_MERGE``. The test then masks ``LATE_MERGE`` into ``irq_o``,
        clears ``SLOW_OVERRUN`` under its own mask, and clears ``LATE_MERGE``
-       with a one (a zero write keeps it), with ``irq_o`` following four cycles
+       with a one (a zero write keeps it), with ``irq_o`` checked four cycles
        after each write. ``test_over_limit`` of ``test_checker`` reaches late
        merges with eight ports and random misdelivery and checks each record
        applied once in the order the bank applied them.

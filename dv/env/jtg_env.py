@@ -16,7 +16,7 @@ from .regmap import RegisterMap
 from .scoreboard import Scoreboard
 
 SETTLE_CYCLES = 200
-# cycles from BVALID of an ERR or ERR_MASK write to irq_o following it
+# cycles after BVALID of an ERR or ERR_MASK write by which irq_o has followed it
 IRQ_LAG = 4
 
 

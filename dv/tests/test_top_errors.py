@@ -1,6 +1,6 @@
 import pyuvm
 
-from dv.env.jtg_env import IRQ_LAG, JtgTest
+from dv.env.jtg_env import JtgTest
 from dv.env.rx_support import BAD_LENGTH, FLIP_HEADER, FLIP_TRAILER, STALE, Injector
 from dv.model.emission import FlowConfig, Profile, cycles
 from dv.model.receive import (
@@ -18,11 +18,16 @@ ERR_BITS = ("CREDIT_OVERFLOW", "CREDIT_STARVED", "SLOW_OVERRUN", "LATE_MERGE", "
 # cycles for a receive error to reach ERR, the bound on live counters
 COUNT_DELAY = 160
 OVERLOAD_CELLS = 160
+# cycles after the N-th consecutive starving cycle in which irq_o rises
+STARVED_IRQ_DELAY = 3
+# cycles irq_o is watched after the BVALID cycle of an ERR or ERR_MASK write
+IRQ_WATCH = 6
 
 
 @pyuvm.test()
 class ErrorBitsAndInterrupt(JtgTest):
-    """Every ERR bit raised by its own cause, then masked into irq_o and cleared one by one."""
+    """Every ERR bit raised by its own cause, then masked into irq_o and cleared one by one, with irq_o
+    checked in the cycle it follows each write and a starvation."""
 
     CYCLE_LIMIT = 20_000
     SEED = 23
@@ -154,27 +159,68 @@ class ErrorBitsAndInterrupt(JtgTest):
 
         for name in raised:
             bit = self.err_bit(name)
+            others = bool(err & ~bit)
             written = await regs.write("ERR_MASK", bit)
-            board.expect(await self.irq_after(written), f"irq_o low with ERR.{name} set and masked in")
+            await self.irq_follows(written, False, True, f"ERR_MASK {name} alone")
             board.expect(await regs.read("IRQ_STATUS") == bit, f"IRQ_STATUS with ERR_MASK {name}")
             written = await regs.write("ERR_MASK", ~bit & 0x7FF)
-            board.expect(await self.irq_after(written) == bool(err & ~bit), f"irq_o with every bit but {name} masked in")
+            await self.irq_follows(written, True, others, f"ERR_MASK every bit but {name}")
             board.expect(await regs.read("IRQ_STATUS") == err & ~bit, f"IRQ_STATUS with every bit but {name}")
             written = await regs.write("ERR_MASK", 0)
-            quiet = written + IRQ_LAG
-            await self.bench.wait_cycle(quiet + 8)
-            board.expect(self.irq_low_since(quiet), f"irq_o high with ERR_MASK 0 after {name}")
+            await self.irq_follows(written, others, False, f"ERR_MASK 0 after {name}")
+            await self.bench.wait_cycles(8)
+            board.expect(self.irq_low_since(written + 1), f"irq_o high with ERR_MASK 0 after {name}")
 
         written = await regs.write("ERR_MASK", 0x7FF)
+        await self.irq_follows(written, False, True, "ERR_MASK with every bit")
         remaining = err
         for name in raised:
             bit = self.err_bit(name)
-            board.expect(await self.irq_after(written), f"irq_o low before clearing {name}, ERR {remaining:#x}")
             written = await regs.write("ERR", bit)
+            await self.irq_follows(written, True, bool(remaining & ~bit), f"ERR.{name} cleared")
             remaining &= ~bit
             board.expect(await regs.read("ERR") == remaining, f"ERR after clearing {name}, expected {remaining:#x}")
             board.expect(await regs.read("IRQ_STATUS") == remaining, f"IRQ_STATUS after clearing {name}")
-        quiet = written + IRQ_LAG
-        await self.bench.wait_cycle(quiet + 8)
-        board.expect(self.irq_low_since(quiet), "irq_o high after every ERR bit was cleared")
+        await self.bench.wait_cycles(8)
+        board.expect(self.irq_low_since(written + 1), "irq_o high after every ERR bit was cleared")
+
+        await self.starved_masked_in()
         await regs.write("ERR_MASK", 0)
+
+    async def irq_follows(self, written, before, after, what):
+        """irq_o keeps its level in the BVALID cycle of a write and takes the new one from the next cycle."""
+        await self.bench.wait_cycle(written + IRQ_WATCH + 1)
+        high = set()
+        for cycle in reversed(self.bench.irq_trace):
+            if cycle < written:
+                break
+            high.add(cycle)
+        seen = [int(cycle in high) for cycle in range(written, written + IRQ_WATCH + 1)]
+        want = [int(before)] + [int(after)] * IRQ_WATCH
+        self.scoreboard.expect(seen == want, f"{what}: irq_o {seen} from the BVALID cycle {written}, expected {want}")
+
+    async def starved_masked_in(self):
+        """A second run starves port 0 channel 2 with every bit masked in, then the bit is cleared."""
+        regs = self.regs
+        bench = self.bench
+        board = self.scoreboard
+        starved = self.err_bit("CREDIT_STARVED")
+        since = self.cycle
+        n0 = await self.start_run(lead=100)
+        await bench.wait_cycle(n0 + 80)
+        board.expect(await regs.read("ERR") == starved, "ERR after starving again with every bit masked in")
+        await self.stop_run(self.cycle + 10)
+        await regs.wait_status_clear("RUNNING", limit=self.env.flows_per_port + 4000)
+
+        model = self.model
+        for cycle, port, channel, count in bench.credit.transfers:
+            model.add_return(cycle, port, channel, count)
+        model.run_until(self.cycle)
+        episodes = [cycle for cycle, port, channel in model.starved_errors if cycle > since]
+        rises = [cycle for cycle in bench.irq_trace if cycle > since and cycle - 1 not in bench.irq_trace]
+        want = [cycle + STARVED_IRQ_DELAY for cycle in episodes]
+        board.notes.append(f"starving again: model episodes end in {episodes}, irq_o rises in {rises}")
+        board.expect(len(episodes) == 1 and rises == want, f"irq_o rises in {rises}, expected {want}")
+
+        written = await regs.write("ERR", starved)
+        await self.irq_follows(written, True, False, "ERR.CREDIT_STARVED cleared")
