@@ -127,9 +127,6 @@ Verification
      - ``test_top_rx_misdelivery`` runs eight ports and 512 flows with ``WINDOW``
        32, 64 and 128. ``test_top_rx_snapshot`` runs the default configuration
        with ``WINDOW`` 64 only.
-   * - A ``RESYNC`` write that meets credit traffic is not tested at the top
-     - A ``RESYNC`` write in the cycle of a return, a choice or a sideband
-       transfer for a quiescing port is covered by ``test_credit`` only.
    * - ``ERR.SLOW_OVERRUN`` is raised only with four ports
      - With two ports, one port misdelivering at line rate stays within what the
        bank takes, so the two-port set of ``test_top_errors`` does not mask or

@@ -699,6 +699,20 @@ Corner cases
        from two credits, and around the ``LOAD`` cycle with and without a drain
        phase. ``credit_next_ok_o`` of every cycle without a choice is compared
        with the model's counter of the next cycle, here and in the random test.
+   * - A ``RESYNC`` write in the cycle of a choice, a return or a sideband
+       transfer of its port
+     - ``ResynchronizeAcrossCreditTraffic`` of ``test_top_credit_recovery``
+       resynchronizes port 0 twelve times with a drain of 20 cycles, each
+       ``BVALID`` one cycle later on the port's traffic than the one before.
+       Two flows at gap 6, three cycles apart, on channels 0 and 3 with a
+       ceiling of 3 keep the port choosing, sending and getting a return every
+       three cycles, and port 1 sends two flows of its own on the same
+       sideband. ``CREDIT_COUNT`` of both channels and the ``RESYNC`` phase are
+       read just after each write, during the drain and after the load. Cells
+       of both ports, these reads, the slip table, the port counters and
+       ``ERR`` must equal the model, and the model must show ``BVALID`` cycles
+       that meet a choice, a transfer and a return of port 0, and a stop
+       longer than one cycle.
    * - A ``CREDIT_INIT`` write that meets a choice in flight
      - ``CeilingWrites`` of ``test_top_credits`` writes 0 to the ceiling of a
        channel that port 0 chooses in every second cycle, twelve times at

@@ -153,3 +153,132 @@ class ResynchronizeWithReturnsInFlight(JtgTest):
         await self.check_flows(flows)
         await self.check_ports()
         await self.check_credit_counts(exact=True)
+
+
+SWEEP_GAP = 6
+SWEEP_DUE = 40
+SWEEP_CEILING = 3
+SWEEP_DRAIN = 20
+SWEEP_TRIALS = 12
+# a multiple of the gap, so each trial lands one cycle later on the port's pattern of choices
+SWEEP_SPACING = 20 * SWEEP_GAP
+SWEEP_FIRST = 150
+PHASES = {"idle": 0, "stop": 1, "drain": 2, "load": 3}
+
+
+@pyuvm.test()
+class ResynchronizeAcrossCreditTraffic(JtgTest):
+    """RESYNC of port 0 with BVALID swept over twelve consecutive cycles of its credit traffic.
+
+    Port 0 sends two flows at gap 6, three cycles apart, on channels 0 and 3 with a ceiling of 3,
+    and the fabric returns each credit four cycles after the last beat, so the port chooses,
+    sends and gets a return every three cycles. Port 1 keeps sending two flows of its own on the
+    same sideband. Each trial lands one cycle later on that pattern, and the port catches up on
+    its schedule before the next. The counters and the phase are read during each resync.
+    """
+
+    CYCLE_LIMIT = 12_000
+    FABRIC = FabricSettings(credit_delay=4)
+
+    async def scenario(self):
+        await self.wait_init()
+        regs = self.regs
+        bench = self.bench
+        side = self.env.flows_per_port
+        await self.write_profile(0, Profile(length=64, a=cycles(SWEEP_GAP)))
+        await self.write_profile(1, Profile(length=96, a=cycles(5)))
+        await self.apply_profiles()
+        flows = {
+            0: FlowConfig(enable=True, tag=0, channel=0, start_offset=SWEEP_DUE),
+            1: FlowConfig(enable=True, tag=1, channel=3, start_offset=SWEEP_DUE + SWEEP_GAP // 2),
+            side: FlowConfig(enable=True, tag=side, channel=0, profile=1, start_offset=SWEEP_DUE + 1),
+            side + 1: FlowConfig(enable=True, tag=side + 1, channel=6, start_offset=SWEEP_DUE + 2),
+        }
+        await self.setup_flows(flows, credit=0, channels=[])
+        for port, channel in ((0, 0), (0, 3), (1, 0), (1, 6)):
+            await self.set_credit(port, channel, SWEEP_CEILING)
+        issued = self.cycle
+        lag = await regs.write("DRAIN_TIME", SWEEP_DRAIN, port=0) - issued
+        self.model.drain_time[0] = SWEEP_DRAIN
+
+        n0 = await self.start_run()
+        counts = CountReads(self)
+        self.phase_reads = []
+        self.resyncs = []
+        for trial in range(SWEEP_TRIALS):
+            landing = n0 + SWEEP_FIRST + trial * (SWEEP_SPACING + 1)
+            self.scoreboard.expect(self.cycle < landing - lag, f"trial {trial}: late for cycle {landing}")
+            await bench.wait_cycle(landing - lag)
+            bvalid = await regs.write("RESYNC", 1, port=0)
+            self.model.schedule_resync(0, bvalid)
+            self.resyncs.append(bvalid)
+            for when in (None, bvalid + SWEEP_DRAIN // 2, bvalid + SWEEP_DRAIN + 12):
+                if when is not None:
+                    await bench.wait_cycle(when)
+                await self.read_phase()
+                await counts.read(0, 0)
+                await counts.read(0, 3)
+        await bench.wait_cycles(SWEEP_SPACING)
+        await self.drain(stop_at=self.cycle + 20)
+
+        self.replay()
+        self.check_transmit()
+        for text in self.first_differences():
+            self.logger.info(text)
+        counts.check()
+        self.check_phases()
+        self.check_reach()
+        await self.check_flows(flows)
+        await self.check_ports()
+        await self.check_credit_counts(exact=True)
+        err = await regs.read("ERR")
+        want = self.err_bit("CREDIT_OVERFLOW") if any(self.model.credit_overflow) else 0
+        self.scoreboard.expect(err == want, f"ERR {err:#x}, model {want:#x}")
+
+    async def read_phase(self):
+        value, accepted = await self.regs.read_timed("RESYNC", port=0)
+        self.phase_reads.append((accepted, value & 3))
+
+    def phase_at(self, cycle):
+        """The model's phase of port 0 in a cycle."""
+        log = self.model.resync_log
+        for bvalid in self.resyncs:
+            drain = min((when for when, port, phase in log if port == 0 and phase == "drain" and when > bvalid),
+                        default=None)
+            load = min((when for when, port, phase in log if port == 0 and phase == "load" and when > bvalid),
+                       default=None)
+            if drain is None or load is None or not bvalid < cycle <= load:
+                continue
+            return "stop" if cycle < drain else "drain" if cycle < load else "load"
+        return "idle"
+
+    def check_phases(self):
+        board = self.scoreboard
+        log = [(when, phase) for when, port, phase in self.model.resync_log if port == 0]
+        board.expect(len(log) == 2 * SWEEP_TRIALS, f"model phases {log}")
+        for bvalid, drain, load in zip(self.resyncs, log[0::2], log[1::2]):
+            board.expect(drain[1] == "drain" and load[1] == "load" and load[0] == drain[0] + SWEEP_DRAIN
+                         and drain[0] > bvalid + 1, f"RESYNC in cycle {bvalid}: model {drain}, {load}")
+        for accepted, value in self.phase_reads:
+            # a read may show the state of the cycle after its acceptance
+            want = {PHASES[self.phase_at(accepted)], PHASES[self.phase_at(accepted + 1)]}
+            board.expect(value in want, f"RESYNC phase {value} read in cycle {accepted}, model {sorted(want)}")
+
+    def check_reach(self):
+        """The sweep met a choice, a sideband transfer and a return of port 0 in the BVALID cycle."""
+        board = self.scoreboard
+        choices = {choice.cycle for choice in self.model.choices if choice.port == 0}
+        transfers = {cycle for cycle, port, _, count in self.bench.credit.transfers if port == 0 and count}
+        applied = {cycle + 1 for cycle in transfers}
+        others = {cycle for cycle, port, _, count in self.bench.credit.transfers if port != 0}
+        log = [when for when, port, phase in self.model.resync_log if port == 0 and phase == "drain"]
+        stops = [drain - bvalid - 1 for bvalid, drain in zip(self.resyncs, log)]
+        met = {name: [bvalid for bvalid in self.resyncs if bvalid in events]
+               for name, events in (("choice", choices), ("transfer", transfers), ("return", applied),
+                                    ("other port's transfer", others))}
+        offsets = [bvalid - self.resyncs[0] - trial * SWEEP_SPACING for trial, bvalid in enumerate(self.resyncs)]
+        board.notes.append(f"RESYNC BVALID offsets {offsets}, STOP lengths {stops}, met {met}")
+        for name in ("choice", "transfer", "return"):
+            board.expect(bool(met[name]), f"no RESYNC landed in the cycle of a {name} of port 0: {met}")
+        board.expect(offsets == list(range(SWEEP_TRIALS)), f"RESYNC BVALID offsets {offsets}")
+        board.expect(max(stops, default=0) > 1, f"STOP lengths {stops}, none with a cell left to send")
