@@ -308,10 +308,10 @@ event replaces its time. ``STATUS`` shows the armed bits.
      - The active and shadow profile tables are swapped in cycle ``n``. Cells
        formed in cycles after ``n`` use the new active table. The new shadow is then
        refilled from the new active table during cycles ``n + 1`` to ``n + 64``
-       (``APPLY_BUSY``). A shadow write issued meanwhile is performed after the
-       refill, so it is kept. A shadow write performed in cycle ``n`` itself
-       reaches the new shadow table after the refill as well, and not the new
-       active table, so it takes effect at the next apply.
+       (``APPLY_BUSY``). A shadow write that falls in cycle ``n`` or in the
+       refill, or is issued during the refill, is performed in the new shadow
+       table after the refill, so it is kept for the next apply and never
+       reaches the new active table.
    * - snapshot
      - See Snapshot.
 
@@ -892,7 +892,8 @@ write.
      - the matching receive error at any port
 
 A bit that is set and written with 1 in the same cycle stays set. ``irq_o`` is the
-registered OR of ``ERR & ERR_MASK``.
+registered OR of ``ERR & ERR_MASK``. An ``ERR`` or ``ERR_MASK`` write whose ``BVALID``
+is first asserted in cycle ``b`` changes ``irq_o`` from cycle ``b + 1``.
 
 Indirect tables
 ---------------
