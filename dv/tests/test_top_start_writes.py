@@ -319,3 +319,151 @@ class WritesWaitForPlacements(StartWriteTest):
                            f"{[(write['accepted'], write['performed']) for write in replaced_writes]}, "
                            f"model drops in {sorted(cycle for cycle, _ in self.model.dropped)}")
         board.expect(met, "no run enable falls in a replacement's placement")
+
+
+
+@pyuvm.test()
+class EnablesTieWithStartPlacements(StartWriteTest):
+    """Enables during the start whose first cells tie on due with first cells placed by the start.
+
+    A swept write enables a disabled target flow of its port, aimed by delta as in the other cases.
+    The port has a group of flows whose first cells all fall due in one run cycle: two below the
+    target and one above it on the target's channel, the port's last flow on that channel, one
+    below on the channel above and one above on the channel below. The target's start offset is
+    taken from the cycle its write is aimed at, so that its first cell ties with the group whether
+    the start reaches it enabled or passes it over. Reached enabled, it is placed by the start
+    between its neighbours of the channel, and passed over, in run cycle -12 after the port's last
+    flow, and it is sent in that order. A follower enables a flow of the same port while the
+    swept enable is pending, and is performed in run cycle -11, after the placements of the last
+    flow and of the pending cell, so its own cell is placed in -8 and is sent after that cell.
+    """
+
+    # writes of each run, by port and delta, a delta of None for a follower
+    PLAN = [
+        [(0, 0), (1, -1)],
+        [(0, -1), (1, 0)],
+        [(0, 1), (1, -2)],
+        [(0, -3), (1, 2)],
+        [(0, -2), (0, None)],
+    ]
+    CHANNELS = (1, 6, 3, 4, 2, 5, 4, 3, 5, 2)
+    # group flows by index and channel offset from the target, besides the port's last flow
+    COMPANIONS = ((-8, 1), (-6, 0), (-5, 0), (5, 0), (7, -1))
+    FOLLOWER = 3
+    ISSUE_AT = 12
+    DUE = 150
+    DUE_STEP = 60
+
+    async def run_with_ties(self, number, plan):
+        board = self.scoreboard
+        side = self.env.flows_per_port
+        lead = self.command_lead()
+        writes_needed = len(self.entries) + (len(self.COMPANIONS) + 2) * len(plan) + 4
+        fire = self.cycle + START_AHEAD + writes_needed * self.period
+
+        targets = []
+        group = {}
+        for write_number, (port, delta) in enumerate(plan):
+            issue = fire + self.ISSUE_AT + write_number * self.period
+            if delta is None:
+                leader = targets[-1]
+                flow = leader["flow"] + self.FOLLOWER
+                targets.append(dict(leader, flow=flow, delta=None, issue=issue, leader=leader["flow"]))
+                group[flow] = FlowConfig(enable=False, tag=flow, channel=leader["channel"])
+                continue
+            index = issue + lead - fire - 2 + delta
+            channel = self.CHANNELS[(number * len(plan) + write_number) % len(self.CHANNELS)]
+            due = self.DUE + self.DUE_STEP * write_number
+            members = {port * side + side - 1: channel}
+            for shift, channel_shift in self.COMPANIONS:
+                members[port * side + index + shift] = channel + channel_shift
+            indices = sorted(flow % side for flow in members) + [index]
+            board.expect(0 <= min(indices) and max(indices) < side and len(set(indices)) == len(indices),
+                         f"run {number} write {write_number}: group indices {indices} do not fit {side} flows")
+            for flow, member_channel in members.items():
+                group[flow] = FlowConfig(enable=True, tag=flow, channel=member_channel, start_offset=due,
+                                         initial_seq=400 + 10 * number + flow % side)
+            flow = port * side + index
+            group[flow] = FlowConfig(enable=False, tag=flow, channel=channel)
+            targets.append(dict(flow=flow, port=port, delta=delta, issue=issue, channel=channel, due=due,
+                                members=members))
+
+        # the group as the start finds it, every other flow of an earlier run disabled
+        for flow, config in sorted(self.entries.items()):
+            if flow not in group and config.enable:
+                await self.timed_write(flow, FlowConfig(enable=False, tag=flow, channel=flow % 8))
+        for flow, config in sorted(group.items()):
+            await self.timed_write(flow, config)
+
+        time = self.env.timebase.time(fire)
+        await self.regs.write64("START_TIME_LO", time)
+        bvalid = await self.regs.control("ARM_START")
+        fired = self.env.timebase.fire_cycle(bvalid, time)
+        board.expect(fired == fire, f"start fires in cycle {fired}, wanted in {fire}")
+        self.model.schedule_start(fired)
+        n0 = fired + side + 16
+
+        # a flow passed over disabled counts its start offset from the write's run cycle, and a
+        # follower waits out the pending enable and the placements in -13 and -12
+        for target in targets:
+            performed = target["issue"] + lead - n0
+            if target["delta"] is None:
+                performed = max(performed, -11)
+            offset = target["due"] if target["delta"] is not None and target["delta"] >= 0 \
+                else target["due"] - performed - 2
+            entry = FlowConfig(enable=True, tag=target["flow"], channel=target["channel"], start_offset=offset,
+                               initial_seq=500 + 10 * number + target["flow"] % side)
+            write = await self.timed_write(target["flow"], entry, at=target["issue"])
+            write.update(kind="enable", fire=fired, n0=n0, target=target)
+        await self.bench.wait_cycle(n0 + max(target["due"] for target in targets) + 100)
+        stop = await self.stop_run(self.cycle + 20)
+        await self.bench.wait_cycle(stop + 1)
+        await self.regs.wait_status_clear("RUNNING", limit=side + 2000)
+
+    async def scenario(self):
+        await self.prepare()
+        for number, plan in enumerate(self.PLAN):
+            await self.run_with_ties(number, plan)
+        await self.finish([])
+
+        # the sides of the rule met and the order of every tie, by the model's cycles
+        board = self.scoreboard
+        side = self.env.flows_per_port
+        deltas = set()
+        orders = {"reached": 0, "passed": 0, "follower": 0}
+        found = []
+        for write in self.writes:
+            target = write.get("target")
+            if target is None or write["performed"] is None:
+                continue
+            tie = [cell for cell in self.model.sent
+                   if cell.origin == write["n0"] and cell.port == target["port"] and cell.due == target["due"]]
+            flows = [cell.flow for cell in tie]
+            mine = [cell for cell in tie if cell.flow == target["flow"]]
+            board.expect(mine and set(target["members"]) <= set(flows),
+                         f"flow {target['flow']}: first cell does not tie with its group, due cycles sent "
+                         f"{sorted(cell.due for cell in self.model.sent if cell.flow == target['flow'])}")
+            if not mine:
+                continue
+            members = target["members"]
+            same = [flow for flow in flows if members.get(flow) == target["channel"]]
+            position = flows.index(target["flow"])
+            before = [flow for flow in same if flows.index(flow) < position]
+            found.append((target["flow"], write["performed"] - write["n0"], mine[0].placed, flows))
+            if target["delta"] is None:
+                waited = write["performed"] > write["accepted"] + TABLE_WRITE_DELAY
+                if waited and before == same and flows.index(target["leader"]) < position:
+                    orders["follower"] += 1
+                continue
+            met = target["flow"] % side - (write["performed"] - write["fire"] - 2)
+            deltas.add(met)
+            if met >= 0 and before == [flow for flow in same if flow < target["flow"]]:
+                orders["reached"] += 1
+            elif met < 0 and before == same:
+                orders["passed"] += 1
+            else:
+                board.error(f"flow {target['flow']}: delta {met}, sent after {before} of {same}")
+        board.notes.append(f"enables (flow, run cycle performed, run cycle placed, tie order) {found}")
+        board.expect({-1, 0} <= deltas, f"enables met deltas {sorted(deltas)}, -1 and 0 wanted")
+        board.expect(all(orders.values()), f"ties sent inside the start's placements, after them and after a"
+                                           f" pending enable {orders}, each wanted")
