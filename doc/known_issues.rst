@@ -142,13 +142,14 @@ Verification
        simulator runs every set, among them the eight-port sets of
        ``test_top_rx_misdelivery`` and ``test_top_rx_snapshot`` and the
        512-flow set of ``test_top_reset``.
-   * - The cycle in which the run start places a first cell enabled during the
-       start is not checked
-     - ``test_top_start_writes`` makes such a
-       cell due at least 140 cycles into the run, with nothing else due near it,
-       so its emission does not depend on that cycle. Its case
-       ``EnableDueBeforeZero`` sends a cell due in run cycle ``-3``, which the
-       rule places in a fine slot in ``-12``.
+   * - The placement of a first cell enabled after the run start has passed
+       its flow is checked only through emission order and the next write
+     - ``test_top_start_writes`` ties such a cell on due with cells that the
+       start places on its channel and with the cell of a second enable of the
+       port. It must leave after the port's last flow, placed in run cycle
+       ``-13``, and the second enable must be performed in ``-11``. A
+       placement in ``-10`` whose enable stays pending up to ``-12`` would meet
+       both, and no case tells it apart from the specified ``-12``.
    * - The scheduler list proof is bounded to 26 cycles
      - At four flows, two channels, a 32-slot fine wheel and 33-bit run
        cycles, 26 cycles reach the run start, coarse migrations and two

@@ -272,6 +272,10 @@ parameter range below names the other sets. ``test_top_rx_classes`` sends
        flows, for flows placed before, in and after the cycle of the write
      - ``test_start_takes_writes_up_to_the_flow_placement``
      - ``test_top_start_writes``
+   * - Placement order of a first cell enabled during the run start, tied on
+       due with first cells that the start places on its channel
+     - ``test_flow_writes_wait_through_the_start``
+     - ``test_top_start_writes``
    * - Flow writes that wait for a placement of another flow of the port or
        for a pending enable, during the run start and during a run
      - ``test_flow_write_waits_for_a_placement_of_another_flow``,
@@ -511,6 +515,23 @@ two stale cells, and at least one must fall there. Every cell, the slip table of
 counters are compared with the model. An enable is formed within two cycles of
 its write during a run, before the next ``TBL_CMD`` write can be accepted, so no
 write can meet a pending enable then.
+
+``EnablesTieWithStartPlacements`` makes the cycle in which the start places a
+first cell enabled during the start visible. Each swept enable targets a disabled flow, aimed as in the cases above
+with delta from -3 to 2, and its port holds a group of enabled flows whose first
+cells fall due in one run cycle. Three of them are on the target's channel, two
+with lower and one with a higher index, and so is the port's last flow. One flow
+below the target is on the next higher channel and one above it on the next lower
+channel. The target's start offset is chosen from the cycle its write is aimed
+at, so that its first cell ties with the group on either side of the rule. A
+target reached enabled must leave between its lower and higher neighbours of the
+channel, and one passed over must leave after the port's last flow. The lower
+channel leaves first and the higher channel last. In one run a second enable of
+the same port is accepted while the first is pending. It must be performed in
+run cycle -11, after the placements of the last flow in -13 and of the pending
+cell in -12, and its cell, due with the group, must leave after that pending
+cell. Every cell is compared with the model. The deltas met must include -1
+and 0, and each of the three orders must occur.
 
 Parameter range
 ---------------
