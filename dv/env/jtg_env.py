@@ -16,8 +16,8 @@ from .regmap import RegisterMap
 from .scoreboard import Scoreboard
 
 SETTLE_CYCLES = 200
-# cycles after BVALID of an ERR or ERR_MASK write by which irq_o has followed it
-IRQ_LAG = 4
+# cycles irq_o is watched after the BVALID cycle of an ERR or ERR_MASK write
+IRQ_WATCH = 6
 
 
 def design_parameters(dut):
@@ -138,10 +138,23 @@ class JtgTest(uvm_test):
     def err_bit(self, name):
         return self.regs.map.mask("ERR", name)
 
-    async def irq_after(self, written):
-        """irq_o IRQ_LAG cycles after the BVALID cycle of a write."""
-        await self.bench.wait_cycle(written + IRQ_LAG + 1)
-        return written + IRQ_LAG in self.bench.irq_trace
+    async def irq_levels(self, written):
+        """irq_o in the BVALID cycle of a write and the IRQ_WATCH cycles after it."""
+        await self.bench.wait_cycle(written + IRQ_WATCH + 1)
+        high = set()
+        for cycle in reversed(self.bench.irq_trace):
+            if cycle < written:
+                break
+            high.add(cycle)
+        return [int(cycle in high) for cycle in range(written, written + IRQ_WATCH + 1)]
+
+    def expect_irq_levels(self, seen, written, before, after, what):
+        """irq_o keeps its level in the BVALID cycle of a write and takes the new one from the next cycle."""
+        want = [int(before)] + [int(after)] * IRQ_WATCH
+        self.scoreboard.expect(seen == want, f"{what}: irq_o {seen} from the BVALID cycle {written}, expected {want}")
+
+    async def irq_follows(self, written, before, after, what):
+        self.expect_irq_levels(await self.irq_levels(written), written, before, after, what)
 
     async def wait_init(self):
         await self.bench.wait_cycle(INIT_CYCLES + 8)

@@ -238,13 +238,15 @@ class OverflowMeetsLowering(AimedCeilings):
         port, lowered, full = self.PORT, self.LOWERED, self.FULL
         await self.set_credit(port, lowered, 100)
         await self.set_credit(port, full, 10)
-        await self.regs.write("ERR_MASK", self.err_bit("CREDIT_OVERFLOW"))
+        written = await self.regs.write("ERR_MASK", self.err_bit("CREDIT_OVERFLOW"))
+        await self.irq_follows(written, False, False, "ERR_MASK CREDIT_OVERFLOW before the run")
         n0 = await self.start_run()
         await bench.wait_cycle(n0)
         await self.measure_write_lag()
 
         # each trial starts with ERR cleared, the lowered channel at 100 and the full one at its ceiling of 10
         self.reads = []
+        self.clears = []
         trials = []
         cleared = 0
         for offset in self.TRIALS:
@@ -261,7 +263,7 @@ class OverflowMeetsLowering(AimedCeilings):
             credit.add(self.cycle + 4, port, lowered, 50)
             await self.sideband_idle()
             cleared = await self.regs.write("ERR", self.err_bit("CREDIT_OVERFLOW"))
-            self.scoreboard.expect(not await self.irq_after(cleared), f"irq_o high after ERR was cleared in {cleared}")
+            self.clears.append((cleared, await self.irq_levels(cleared)))
         self.reads.append((cleared, await self.outcome()))
 
         await self.drain(stop_at=self.cycle + 40)
@@ -270,6 +272,7 @@ class OverflowMeetsLowering(AimedCeilings):
         await self.check_credit_counts(exact=True)
         await self.check_ports()
         self.check_reads()
+        self.check_clears()
         self.check_reach(trials)
 
     def check_reads(self):
@@ -298,6 +301,18 @@ class OverflowMeetsLowering(AimedCeilings):
                 around = {model.credits_at(cycle, port)[channel] for cycle in range(accepted - 2, accepted + 3)}
                 board.expect(around == {value}, f"CREDIT_COUNT {port}.{channel} {value} read in cycle {accepted},"
                                                 f" model {sorted(around)}")
+
+    def check_clears(self):
+        """irq_o around each clear of ERR, high in its BVALID cycle if the model overflowed since the last
+        clear and low from the next cycle."""
+        overflows = self.model.credit_overflow[self.PORT]
+        since = 0
+        for cleared, seen in self.clears:
+            near = [cycle for cycle in overflows if cleared - 150 <= cycle <= cleared + len(seen)]
+            self.scoreboard.expect(not near, f"model overflows {near} around the clear in cycle {cleared}")
+            raised = any(since <= cycle < cleared for cycle in overflows)
+            self.expect_irq_levels(seen, cleared, raised, False, "ERR.CREDIT_OVERFLOW cleared")
+            since = cleared
 
     def check_reach(self, trials):
         """The model shows both channels clamped in one cycle, counted once, and the neighbouring landings."""

@@ -20,8 +20,6 @@ COUNT_DELAY = 160
 OVERLOAD_CELLS = 160
 # cycles after the N-th consecutive starving cycle in which irq_o rises
 STARVED_IRQ_DELAY = 3
-# cycles irq_o is watched after the BVALID cycle of an ERR or ERR_MASK write
-IRQ_WATCH = 6
 
 
 @pyuvm.test()
@@ -186,18 +184,6 @@ class ErrorBitsAndInterrupt(JtgTest):
 
         await self.starved_masked_in()
         await regs.write("ERR_MASK", 0)
-
-    async def irq_follows(self, written, before, after, what):
-        """irq_o keeps its level in the BVALID cycle of a write and takes the new one from the next cycle."""
-        await self.bench.wait_cycle(written + IRQ_WATCH + 1)
-        high = set()
-        for cycle in reversed(self.bench.irq_trace):
-            if cycle < written:
-                break
-            high.add(cycle)
-        seen = [int(cycle in high) for cycle in range(written, written + IRQ_WATCH + 1)]
-        want = [int(before)] + [int(after)] * IRQ_WATCH
-        self.scoreboard.expect(seen == want, f"{what}: irq_o {seen} from the BVALID cycle {written}, expected {want}")
 
     async def starved_masked_in(self):
         """A second run starves port 0 channel 2 with every bit masked in, then the bit is cleared."""

@@ -1,6 +1,6 @@
 import pyuvm
 
-from dv.env.jtg_env import IRQ_LAG, JtgTest
+from dv.env.jtg_env import JtgTest
 from dv.env.rx_support import RECEIVE_ERRORS, Injector, echo_credits, read_port_counters
 from dv.model.receive import (
     CRC_ERROR, FRAMING_ERROR, HEADER_ERROR, LATE_MERGE, MISDELIVERED, OVERRUN, RX_BEYOND, RX_CELLS,
@@ -103,26 +103,26 @@ class LateMergeAtBankZero(JtgTest):
 
         # the late-merge bit alone into irq_o, and masked out again
         written = await regs.write("ERR_MASK", late)
-        board.expect(await self.irq_after(written), "irq_o low with ERR.LATE_MERGE set and masked in")
+        await self.irq_follows(written, False, True, "ERR_MASK LATE_MERGE")
         board.expect(await regs.read("IRQ_STATUS") == late, "IRQ_STATUS with ERR_MASK LATE_MERGE")
         written = await regs.write("ERR_MASK", overrun)
-        board.expect(await self.irq_after(written), "irq_o low with ERR.SLOW_OVERRUN masked in")
+        await self.irq_follows(written, True, True, "ERR_MASK SLOW_OVERRUN")
         written = await regs.write("ERR", overrun)
         err &= ~overrun
-        board.expect(not await self.irq_after(written), "irq_o high with only ERR.LATE_MERGE set and masked out")
+        await self.irq_follows(written, True, False, "ERR.SLOW_OVERRUN cleared, ERR.LATE_MERGE masked out")
         board.expect(await regs.read("ERR") == err, f"ERR after clearing SLOW_OVERRUN, expected {err:#x}")
 
         # a zero write keeps the bit, a one clears it and drops irq_o
         written = await regs.write("ERR_MASK", late)
-        board.expect(await self.irq_after(written), "irq_o low with ERR.LATE_MERGE masked in again")
-        await regs.write("ERR", 0)
+        await self.irq_follows(written, False, True, "ERR_MASK LATE_MERGE again")
+        written = await regs.write("ERR", 0)
+        await self.irq_follows(written, True, True, "ERR written with 0")
         board.expect(await regs.read("ERR") == err, "ERR changed by writing 0")
         written = await regs.write("ERR", late)
         err &= ~late
-        board.expect(not await self.irq_after(written), "irq_o high after ERR.LATE_MERGE was cleared")
+        await self.irq_follows(written, True, False, "ERR.LATE_MERGE cleared")
         board.expect(await regs.read("ERR") == err, f"ERR after clearing LATE_MERGE, expected {err:#x}")
         board.expect(await regs.read("IRQ_STATUS") == 0, "IRQ_STATUS after clearing LATE_MERGE")
-        quiet = written + IRQ_LAG
-        await self.bench.wait_cycle(quiet + 8)
-        board.expect(not [when for when in self.bench.irq_trace if when >= quiet], "irq_o high after the clear")
+        await self.bench.wait_cycles(8)
+        board.expect(not [when for when in self.bench.irq_trace if when > written], "irq_o high after the clear")
         await regs.write("ERR_MASK", 0)
