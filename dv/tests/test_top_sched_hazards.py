@@ -820,6 +820,12 @@ class StalledEnables(HazardTest):
     its own profile, constant on port 0 and random on port 1. Once its second cell presents its
     first beat, the flow is rewritten to a single-cell profile, so the third cell is dropped and its
     replacement ends the flow's traffic.
+
+    For each port and start offset the enables must be performed in the first cycle in which the
+    channel 2 cell is offered, in the last cycle before it is chosen, while each stall named in HOLDS
+    holds it, and on both sides of a cycle in which one of those stalls gives way to the other. A
+    cycle in which the port places a cell of another flow in every episode is left out, because no
+    write is performed in it.
     """
 
     FABRIC = FabricSettings(withhold=1.0)
@@ -843,8 +849,8 @@ class StalledEnables(HazardTest):
     REWRITE_SEQ = 0x80
     LENGTHS = (96, 160)
     ONCE_LENGTH = 224
-    LEAST_WAITING = 16
-    LEAST_TOGETHER = 12
+    # what holds the offered channel 2 cell: a full slot, no credit, or both
+    HOLDS = ()
 
     def episodes(self):
         return [(offset, edge, aim) for offset in self.START_OFFSETS for edge in self.EDGES for aim in self.SWEEP]
@@ -859,6 +865,27 @@ class StalledEnables(HazardTest):
     def stalled(self, port, cycle):
         offset = cycle - self.n0 - self.start_of(0, port)
         return offset >= 0 and offset // self.PERIOD < len(self.episodes()) and offset % self.PERIOD < self.STALL
+
+    def hold(self, port, cycle, cells):
+        """What keeps an offered channel 2 cell from being chosen in a cycle, None for neither."""
+        slot_full = any(other.port == port and other.chosen is not None and other.chosen <= cycle
+                        and (other.first_present is None or other.first_present > cycle) for other in cells)
+        no_credit = self.model.credits_at(cycle, port)[self.CHANNEL] == 0
+        held = [name for name, found in (("slot", slot_full), ("credit", no_credit)) if found]
+        return " and ".join(held) or None
+
+    def hazard_cycles(self, holds):
+        """The cycles of a wait that the sweep must meet, by name."""
+        cycles = sorted(holds)
+        if not cycles:
+            return {}
+        found = {"first offered": cycles[0], "last before the choice": cycles[-1]}
+        for cycle in cycles[1:]:
+            before, after = holds[cycle - 1], holds[cycle]
+            if before != after and before in self.HOLDS and after in self.HOLDS:
+                found[f"last held by {before}"] = cycle - 1
+                found[f"first held by {after}"] = cycle
+        return found
 
     def enabled_entry(self, port, number, start_offset):
         flow = port * self.env.flows_per_port + 8 + number
@@ -951,9 +978,8 @@ class StalledEnables(HazardTest):
         enabled flow."""
         board = self.scoreboard
         model = self.model
-        mode = self.MODE
         cells = [cell for cell in model.sent] + [cell for _, cell in model.dropped]
-        met, blocked, waiting, together = {}, {}, {0: 0, 1: 0}, {0: 0, 1: 0}
+        met, blocked, hazards, held_by = {}, {}, {}, {}
         for record in records:
             port, flow, t = record["port"], record["flow"], record["t"]
             where = f"port {port} episode {record['number']} ({record['edge']}, offset {record['start_offset']})"
@@ -989,14 +1015,15 @@ class StalledEnables(HazardTest):
                 board.error(f"{where}: the model sent no cell of flow {role} due in cycle {t + 3}")
                 continue
             cell = held[0]
-            offered = cell.origin + cell.due - CHOICE_LEAD <= performed < cell.chosen
-            slot_full = any(other.port == port and other.chosen is not None and other.chosen <= performed
-                            and (other.first_present is None or other.first_present > performed) for other in cells)
-            no_credit = model.credits_at(performed, port)[self.CHANNEL] == 0
-            if offered and (slot_full if mode == "ready" else no_credit):
-                waiting[port] += 1
-            if offered and slot_full and no_credit:
-                together[port] += 1
+            holds = {cycle: self.hold(port, cycle, cells)
+                     for cycle in range(cell.origin + cell.due - CHOICE_LEAD, cell.chosen)}
+            sweep = (port, record["start_offset"])
+            if holds.get(performed) is not None:
+                held_by.setdefault(sweep, set()).add(holds[performed])
+            # a cycle counts as open when no placement of another flow keeps the write out of it
+            for name, cycle in self.hazard_cycles(holds).items():
+                hit, open_ = hazards.setdefault(sweep, {}).get(name, (False, False))
+                hazards[sweep][name] = (hit or performed == cycle, open_ or cycle not in placed)
 
             # the enabled flow's own cells: tag, initial sequence, its profile's length, then the replacement
             sent = [decode_header(cell["data"]) for cell in self.bench.tx.cells[port]]
@@ -1008,18 +1035,22 @@ class StalledEnables(HazardTest):
             board.expect(own == wanted, f"{where}: flow {flow} sent (seq, length, channel) {own}, {wanted} wanted")
 
         board.notes.append(f"enables performed (port, start offset, edge): cycles from the edge {met}")
-        board.notes.append(f"enables performed while the channel 2 cell waited behind the stall {waiting},"
-                           f" behind a full slot without credit {together}")
+        board.notes.append(f"enables performed while the channel 2 cell was held (port, start offset): {held_by},"
+                           f" wait cycles met and open {hazards}")
         for key, found in met.items():
             missing = [aim for aim in self.SWEEP if aim not in found and aim not in blocked[key]]
             board.expect(not missing, f"{key}: enables met the edge at {sorted(found)}, {missing} missing")
-        for port, count in waiting.items():
-            board.expect(count >= self.LEAST_WAITING,
-                         f"port {port}: {count} enables while the cell waited, at least {self.LEAST_WAITING} wanted")
-            if mode == "both":
-                board.expect(together[port] >= self.LEAST_TOGETHER,
-                             f"port {port}: {together[port]} enables while the cell waited behind a full slot"
-                             f" without credit, at least {self.LEAST_TOGETHER} wanted")
+        for port in range(2):
+            for start_offset in self.START_OFFSETS:
+                sweep = (port, start_offset)
+                where = f"port {port} start offset {start_offset}"
+                missing = [hold for hold in self.HOLDS if hold not in held_by.get(sweep, set())]
+                board.expect(not missing, f"{where}: no enable performed while the channel 2 cell was held by"
+                                          f" {missing}")
+                found = hazards.get(sweep, {})
+                board.expect(bool(found), f"{where}: the channel 2 cell never waited")
+                missing = [name for name, (hit, open_) in found.items() if open_ and not hit]
+                board.expect(not missing, f"{where}: no enable performed in the {missing} cycle of the wait")
 
 
 @pyuvm.test()
@@ -1028,6 +1059,7 @@ class EnablesBehindBackPressure(StalledEnables):
 
     SEED = 31
     MODE = "ready"
+    HOLDS = ("slot",)
 
 
 @pyuvm.test()
@@ -1036,6 +1068,7 @@ class EnablesWithoutCredit(StalledEnables):
 
     SEED = 37
     MODE = "credit"
+    HOLDS = ("credit",)
 
 
 @pyuvm.test()
@@ -1045,3 +1078,4 @@ class EnablesBehindBothStalls(StalledEnables):
 
     SEED = 41
     MODE = "both"
+    HOLDS = ("slot and credit", "credit")
