@@ -205,6 +205,9 @@ the commit cycle, so they are never needed in an item.
    * - ``channel``
      - 3
      - holding entries only, implied by the queue otherwise
+   * - ``channel_hot``
+     - 8
+     - holding entries only, the channel one-hot
    * - ``older``
      - 6
      - holding entries only, placed before each other entry
@@ -431,6 +434,12 @@ predicted credit flags.
 5. The candidates are the offering channels whose predicted credit flag is set.
    The winner is the candidate that no other candidate precedes. Its record is
    registered as the selection.
+
+The select stage compares and decodes channels only in one-hot form. Each
+holding entry, the F1 registers and the F2 registers keep the channel one-hot
+beside the 3-bit channel, registered from the same source, so the mover search,
+the late-head picks and the move decodes start at flops rather than behind a
+decoder.
 
 Credit is not used in the order stage, and the select stage uses exactly
 ``C(c) > 0``. A commit in ``c`` requires that the commit stage's flag of a commit
@@ -677,7 +686,9 @@ F1, and F2 picks them or ``I``'s own by the carry out of the low 40 bits.
        formed from a commit in ``c - 2``)
      - the F2 registers replace the array word when F2's flow equals the
        selection's flow and F2 writes back. Both flows are registers, so the
-       compare runs beside the read and the mux follows it
+       compare runs beside the read and the mux follows it. F2's flow has a
+       copy for this compare alone, apart from the register that addresses
+       the array writes
    * - flow write performed in ``c`` to the selection's flow
      - stale and enable bits, restarted half, channel and profile number from
        the write, ahead of the F2 forward

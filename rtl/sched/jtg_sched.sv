@@ -126,6 +126,7 @@ module jtg_sched
   logic forming_drop;
   logic [FlowBits-1:0] forming_flow;
   channel_t forming_channel;
+  logic [NumChannels-1:0] forming_channel_hot;
   cycle_t forming_due;
   delta_t successor_delta;
   logic successor_paced;
@@ -143,6 +144,7 @@ module jtg_sched
   logic place_view;
   logic [FlowBits-1:0] place_flow;
   channel_t place_channel;
+  logic [NumChannels-1:0] place_channel_hot;
   cycle_t place_due;
   logic zero_slip;
   logic [FlowBits-1:0] zero_slip_flow;
@@ -150,52 +152,54 @@ module jtg_sched
   jtg_sched_form #(
       .FLOWS_PER_PORT(FLOWS_PER_PORT)
   ) u_form (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .sweep_i          (sweep),
-      .sweep_flow_i     (sweep_count[FlowBits-1:0]),
-      .running_i        (live),
-      .flush_i          (clear),
-      .choose_i         (commit),
-      .choose_flow_i    (sel_flow),
-      .choose_due_i     (sel_due),
-      .free_beats_i     (free_beats_i),
-      .stale_o          (stale),
-      .enabled_o        (enabled),
-      .successor_delta_o(successor_delta),
-      .successor_paced_o(successor_paced),
-      .paced_due_o      (paced_due),
-      .enable_base_o    (enable_base),
-      .enable_offset_o  (enable_offset),
-      .forming_o        (forming),
-      .forming_drop_o   (forming_drop),
-      .forming_flow_o   (forming_flow),
-      .forming_channel_o(forming_channel),
-      .forming_due_o    (forming_due),
-      .start_i          (start),
-      .start_busy_o     (start_busy),
-      .profile_read_o   (profile_read),
-      .profile_index_o  (profile_index),
-      .profile_spread_i (profile_spread),
-      .profile_i        (profile_active),
-      .store_write_o    (store_write),
-      .store_flow_o     (store_flow),
-      .store_info_o     (store_info),
-      .place_o          (place),
-      .place_wheel_o    (place_wheel),
-      .place_hold_o     (place_hold),
-      .place_view_o     (place_view),
-      .place_flow_o     (place_flow),
-      .place_channel_o  (place_channel),
-      .place_due_o      (place_due),
-      .table_i          (table_flow),
-      .table_write_i    (table_req_i.write),
-      .table_flow_i     (table_req_i.index[FlowBits-1:0]),
-      .table_setup_i    (flow_write),
-      .table_done_o     (flow_done),
-      .table_data_o     (flow_data),
-      .zero_slip_o      (zero_slip),
-      .zero_slip_flow_o (zero_slip_flow)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .sweep_i              (sweep),
+      .sweep_flow_i         (sweep_count[FlowBits-1:0]),
+      .running_i            (live),
+      .flush_i              (clear),
+      .choose_i             (commit),
+      .choose_flow_i        (sel_flow),
+      .choose_due_i         (sel_due),
+      .free_beats_i         (free_beats_i),
+      .stale_o              (stale),
+      .enabled_o            (enabled),
+      .successor_delta_o    (successor_delta),
+      .successor_paced_o    (successor_paced),
+      .paced_due_o          (paced_due),
+      .enable_base_o        (enable_base),
+      .enable_offset_o      (enable_offset),
+      .forming_o            (forming),
+      .forming_drop_o       (forming_drop),
+      .forming_flow_o       (forming_flow),
+      .forming_channel_o    (forming_channel),
+      .forming_channel_hot_o(forming_channel_hot),
+      .forming_due_o        (forming_due),
+      .start_i              (start),
+      .start_busy_o         (start_busy),
+      .profile_read_o       (profile_read),
+      .profile_index_o      (profile_index),
+      .profile_spread_i     (profile_spread),
+      .profile_i            (profile_active),
+      .store_write_o        (store_write),
+      .store_flow_o         (store_flow),
+      .store_info_o         (store_info),
+      .place_o              (place),
+      .place_wheel_o        (place_wheel),
+      .place_hold_o         (place_hold),
+      .place_view_o         (place_view),
+      .place_flow_o         (place_flow),
+      .place_channel_o      (place_channel),
+      .place_channel_hot_o  (place_channel_hot),
+      .place_due_o          (place_due),
+      .table_i              (table_flow),
+      .table_write_i        (table_req_i.write),
+      .table_flow_i         (table_req_i.index[FlowBits-1:0]),
+      .table_setup_i        (flow_write),
+      .table_done_o         (flow_done),
+      .table_data_o         (flow_data),
+      .zero_slip_o          (zero_slip),
+      .zero_slip_flow_o     (zero_slip_flow)
   );
 
   jtg_sched_profile u_profile (
@@ -365,6 +369,7 @@ module jtg_sched
   logic [HoldingEntries-1:0] hold_valid;
   logic [HoldingEntries-1:0][FlowBits-1:0] hold_flow;
   channel_t [HoldingEntries-1:0] hold_channel;
+  logic [HoldingEntries-1:0][NumChannels-1:0] hold_channel_hot;
   cycle_t [HoldingEntries-1:0] hold_due;
   logic [HoldingEntries-1:0][HoldingEntries-1:0] hold_older;
   logic [HoldingEntries-1:0] hold_free;
@@ -372,20 +377,22 @@ module jtg_sched
   jtg_sched_hold #(
       .FLOWS_PER_PORT(FLOWS_PER_PORT)
   ) u_hold (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .clear_i        (clear),
-      .place_i        (place_hold),
-      .place_flow_i   (place_flow),
-      .place_channel_i(place_channel),
-      .place_due_i    (place_due),
-      .move_i         (move_item),
-      .valid_o        (hold_valid),
-      .flow_o         (hold_flow),
-      .channel_o      (hold_channel),
-      .due_o          (hold_due),
-      .older_o        (hold_older),
-      .free_o         (hold_free)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .clear_i            (clear),
+      .place_i            (place_hold),
+      .place_flow_i       (place_flow),
+      .place_channel_i    (place_channel),
+      .place_channel_hot_i(place_channel_hot),
+      .place_due_i        (place_due),
+      .move_i             (move_item),
+      .valid_o            (hold_valid),
+      .flow_o             (hold_flow),
+      .channel_o          (hold_channel),
+      .channel_hot_o      (hold_channel_hot),
+      .due_o              (hold_due),
+      .older_o            (hold_older),
+      .free_o             (hold_free)
   );
 
   // order stage, for a commit two cycles later
@@ -428,47 +435,50 @@ module jtg_sched
   jtg_sched_select #(
       .FLOWS_PER_PORT(FLOWS_PER_PORT)
   ) u_select (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .clear_i          (clear),
-      .before_i         (ahead),
-      .eligible_now_i   (eligible_now),
-      .eligible_next_i  (eligible_next),
-      .wheel_valid_i    (wheel_valid),
-      .wheel_flow_i     (wheel_flow),
-      .wheel_due_i      (wheel_due),
-      .late_valid_i     (late_valid),
-      .late_flow_i      (late_flow),
-      .late_due_i       (late_due),
-      .late_moved_i     (late_moved),
-      .hold_valid_i     (hold_valid),
-      .hold_flow_i      (hold_flow),
-      .hold_channel_i   (hold_channel),
-      .hold_due_i       (hold_due),
-      .hold_older_i     (hold_older),
-      .placed_i         (place_view),
-      .placed_flow_i    (place_flow),
-      .placed_channel_i (place_channel),
-      .placed_due_i     (place_due),
-      .forming_i        (forming),
-      .forming_drop_i   (forming_drop),
-      .forming_flow_i   (forming_flow),
-      .forming_channel_i(forming_channel),
-      .forming_due_i    (forming_due),
-      .credit_next_ok_i (credit_next_ok_i),
-      .offer_o          (offer_o),
-      .move_o           (move),
-      .move_flow_o      (move_flow),
-      .move_due_o       (move_due),
-      .move_item_o      (move_item),
-      .item_flow_o      (item_flow),
-      .item_channel_o   (item_channel),
-      .sel_valid_o      (sel_valid),
-      .sel_channel_o    (sel_channel),
-      .sel_flow_o       (sel_flow),
-      .sel_due_o        (sel_due),
-      .sel_wheel_o      (sel_wheel),
-      .sel_late_o       (sel_late)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .clear_i              (clear),
+      .before_i             (ahead),
+      .eligible_now_i       (eligible_now),
+      .eligible_next_i      (eligible_next),
+      .wheel_valid_i        (wheel_valid),
+      .wheel_flow_i         (wheel_flow),
+      .wheel_due_i          (wheel_due),
+      .late_valid_i         (late_valid),
+      .late_flow_i          (late_flow),
+      .late_due_i           (late_due),
+      .late_moved_i         (late_moved),
+      .hold_valid_i         (hold_valid),
+      .hold_flow_i          (hold_flow),
+      .hold_channel_i       (hold_channel),
+      .hold_channel_hot_i   (hold_channel_hot),
+      .hold_due_i           (hold_due),
+      .hold_older_i         (hold_older),
+      .placed_i             (place_view),
+      .placed_flow_i        (place_flow),
+      .placed_channel_i     (place_channel),
+      .placed_channel_hot_i (place_channel_hot),
+      .placed_due_i         (place_due),
+      .forming_i            (forming),
+      .forming_drop_i       (forming_drop),
+      .forming_flow_i       (forming_flow),
+      .forming_channel_i    (forming_channel),
+      .forming_channel_hot_i(forming_channel_hot),
+      .forming_due_i        (forming_due),
+      .credit_next_ok_i     (credit_next_ok_i),
+      .offer_o              (offer_o),
+      .move_o               (move),
+      .move_flow_o          (move_flow),
+      .move_due_o           (move_due),
+      .move_item_o          (move_item),
+      .item_flow_o          (item_flow),
+      .item_channel_o       (item_channel),
+      .sel_valid_o          (sel_valid),
+      .sel_channel_o        (sel_channel),
+      .sel_flow_o           (sel_flow),
+      .sel_due_o            (sel_due),
+      .sel_wheel_o          (sel_wheel),
+      .sel_late_o           (sel_late)
   );
 
   // commit stage with the cell and due stores

@@ -26,6 +26,7 @@ module jtg_sched_fields
     // fields of the cell in F2
     input  logic                             write_i,
     input  logic         [     FlowBits-1:0] write_flow_i,
+    input  logic         [     FlowBits-1:0] forward_flow_i,
     input  form_fields_t                     write_fields_i,
     // fields of the selection's flow, and the due of its successor
     output delta_t                           delta_o,
@@ -42,14 +43,15 @@ module jtg_sched_fields
   logic [ProfileBits-1:0] profile_q[FLOWS_PER_PORT];
 
   // Both flows of each forward are registers, so the compares run beside the reads. A write
-  // of this cycle takes the half and channel from F2.
+  // of this cycle takes the half and channel from F2. The write forward compares its own copy of
+  // the F2 flow, away from the write decode's fanout.
   logic table_hit;
   logic profile_hit;
   logic write_hit;
 
   assign table_hit   = table_write_i && table_flow_i == flow_i;
   assign profile_hit = table_write_i && table_flow_i == profile_flow_i;
-  assign write_hit   = write_i && write_flow_i == flow_i;
+  assign write_hit   = write_i && forward_flow_i == flow_i;
 
   form_fields_t fields;
   logic [BeatCountBits-1:0] beats;
@@ -141,6 +143,7 @@ module jtg_sched_fields
     end
   end
 
+  `JTG_ASSERT(ForwardFlowCopy, write_i |-> forward_flow_i == write_flow_i)
   `JTG_ASSERT(PacedUpperInStep, paced_upper_base == paced_base + cycle_t'(64))
 
   // a formed cell has at least two beats, so a paced successor is due c + 4 or later

@@ -32,6 +32,7 @@ module jtg_sched_form
     output logic                            forming_drop_o,
     output logic        [     FlowBits-1:0] forming_flow_o,
     output channel_t                        forming_channel_o,
+    output logic        [  NumChannels-1:0] forming_channel_hot_o,
     output cycle_t                          forming_due_o,
     // run start placement of every flow
     input  logic                            start_i,
@@ -52,6 +53,7 @@ module jtg_sched_form
     output logic                            place_view_o,
     output logic        [     FlowBits-1:0] place_flow_o,
     output channel_t                        place_channel_o,
+    output logic        [  NumChannels-1:0] place_channel_hot_o,
     output cycle_t                          place_due_o,
     // transmit flow table
     input  logic                            table_i,
@@ -263,6 +265,7 @@ module jtg_sched_form
   logic [ProfileBits-1:0] f0_profile;
   logic [FlowBits-1:0] f0_profile_flow;
   form_fields_t f2_fields_q;
+  logic [FlowBits-1:0] f2_forward_flow_q;
 
   assign f0_profile_flow = start_slot ? start_slot_flow : choose_flow_i;
 
@@ -285,6 +288,7 @@ module jtg_sched_form
       .table_profile_i(table_word.setup.profile),
       .write_i        (f2_fields_write),
       .write_flow_i   (f2_flow_q),
+      .forward_flow_i (f2_forward_flow_q),
       .write_fields_i (f2_fields_q),
       .delta_o        (f0_delta),
       .half_o         (f0_half),
@@ -339,6 +343,7 @@ module jtg_sched_form
   logic f1_paced_q;
   cycle_t f1_enable_due_q;
   channel_t f1_channel_q;
+  logic [NumChannels-1:0] f1_channel_hot_q;
   half_t f1_half_q;
   logic [GapIntBits-1:0] f1_spread_q;
   flow_word_t f1_start_word_q;
@@ -378,6 +383,7 @@ module jtg_sched_form
     f1_paced_q <= f0_paced && f0_next;
     f1_enable_due_q <= enable_base_o + cycle_t'(enable_offset_o);
     f1_channel_q <= f0_channel_picked;
+    f1_channel_hot_q <= NumChannels'(1) << f0_channel_picked;
     f1_half_q <= f0_half_picked;
     f1_spread_q <= profile_spread_i;
     f1_start_word_q <= start_word;
@@ -460,18 +466,20 @@ module jtg_sched_form
     f1_info.seq    = f1_seq;
   end
 
-  assign forming_o         = f1_valid_q && !f1_start_q;
-  assign forming_drop_o    = f1_drop_q;
-  assign forming_flow_o    = f1_flow_q;
-  assign forming_channel_o = f1_channel_q;
-  assign forming_due_o     = f1_due;
+  assign forming_o             = f1_valid_q && !f1_start_q;
+  assign forming_drop_o        = f1_drop_q;
+  assign forming_flow_o        = f1_flow_q;
+  assign forming_channel_o     = f1_channel_q;
+  assign forming_channel_hot_o = f1_channel_hot_q;
+  assign forming_due_o         = f1_due;
 
-  assign store_write_o     = f1_valid_q && !flush_i;
-  assign store_flow_o      = f1_flow_q;
-  assign store_info_o      = f1_info;
+  assign store_write_o         = f1_valid_q && !flush_i;
+  assign store_flow_o          = f1_flow_q;
+  assign store_info_o          = f1_info;
 
-  // formation fields of the new cell, written from F2
+  // formation fields of the new cell, written from F2, and its channel one-hot for the select stage
   form_fields_t f1_fields;
+  logic [NumChannels-1:0] f1_channel_hot;
 
   always_comb begin
     f1_fields.delta   = f1_delta;
@@ -479,11 +487,13 @@ module jtg_sched_form
     f1_fields.beats   = cell_beats(f1_info.length);
     f1_fields.paced   = profile_i.kind == ProfilePaced;
     f1_fields.channel = f1_start_channel_q ? f1_setup.channel : f1_channel_q;
+    f1_channel_hot    = f1_start_channel_q ? NumChannels'(1) << f1_setup.channel : f1_channel_hot_q;
   end
 
   // F2: placement, ramp clamp, ideal times and the write-back
   logic f2_start_q;
   channel_t f2_channel_q;
+  logic [NumChannels-1:0] f2_channel_hot_q;
   cycle_t f2_due_q;
   flow_word_t f2_flow_word_q;
   ideal_t f2_ideal_q;
@@ -505,7 +515,9 @@ module jtg_sched_form
   always_ff @(posedge clk_i) begin
     f2_start_q                          <= f1_start_q;
     f2_flow_q                           <= f1_flow_q;
+    f2_forward_flow_q                   <= f1_flow_q;
     f2_channel_q                        <= f1_fields.channel;
+    f2_channel_hot_q                    <= f1_channel_hot;
     f2_due_q                            <= f1_due;
     f2_flow_word_q.setup                <= f1_setup;
     f2_flow_word_q.state.ramp_restart   <= profile_i.kind != ProfileRamp;
@@ -538,14 +550,15 @@ module jtg_sched_form
       .count_o(place_horizon)
   );
 
-  assign place_far       = f2_start_q || !cycle_lt(f2_due_q, place_horizon);
-  assign place_o         = f2_valid_q && !flush_i;
-  assign place_wheel_o   = place_o && place_far;
-  assign place_hold_o    = place_o && !place_far;
-  assign place_view_o    = place_o && !f2_start_q;
-  assign place_flow_o    = f2_flow_q;
-  assign place_channel_o = f2_channel_q;
-  assign place_due_o     = f2_due_q;
+  assign place_far           = f2_start_q || !cycle_lt(f2_due_q, place_horizon);
+  assign place_o             = f2_valid_q && !flush_i;
+  assign place_wheel_o       = place_o && place_far;
+  assign place_hold_o        = place_o && !place_far;
+  assign place_view_o        = place_o && !f2_start_q;
+  assign place_flow_o        = f2_flow_q;
+  assign place_channel_o     = f2_channel_q;
+  assign place_channel_hot_o = f2_channel_hot_q;
+  assign place_due_o         = f2_due_q;
 
   // the top bit of the sum is a carry for a rising ramp and a borrow for a falling one
   gap_t f2_ramp;
@@ -609,6 +622,8 @@ module jtg_sched_form
   `JTG_ASSERT(StartReadsAlone, start_read |-> !f0_read)
   `JTG_ASSERT(NoWriteBackInF1, f1_valid_q && f2_valid_q |-> f1_flow_q != f2_flow_q)
   `JTG_ASSERT(CommitNotInF1, choose_i && f1_valid_q |-> f1_flow_q != choose_flow_i)
+  `JTG_ASSERT(FormingChannelHot, f1_valid_q |-> f1_channel_hot_q == NumChannels'(1) << f1_channel_q)
+  `JTG_ASSERT(PlaceChannelHot, f2_valid_q |-> f2_channel_hot_q == NumChannels'(1) << f2_channel_q)
   `JTG_ASSERT(DeltaInRange, f1_valid_q |-> f1_delta <= delta_t'(1 << GapIntBits))
 
 endmodule

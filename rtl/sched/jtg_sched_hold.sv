@@ -14,6 +14,7 @@ module jtg_sched_hold
     input  logic                                               place_i,
     input  logic      [      FlowBits-1:0]                     place_flow_i,
     input  channel_t                                           place_channel_i,
+    input  logic      [   NumChannels-1:0]                     place_channel_hot_i,
     input  cycle_t                                             place_due_i,
     // movers of this cycle, the entries and the cell placed now
     input  hold_set_t                                          move_i,
@@ -21,6 +22,7 @@ module jtg_sched_hold
     output logic      [HoldingEntries-1:0]                     valid_o,
     output logic      [HoldingEntries-1:0][      FlowBits-1:0] flow_o,
     output channel_t  [HoldingEntries-1:0]                     channel_o,
+    output logic      [HoldingEntries-1:0][   NumChannels-1:0] channel_hot_o,
     output cycle_t    [HoldingEntries-1:0]                     due_o,
     // entry placed before each other entry, and the entry a placement takes
     output logic      [HoldingEntries-1:0][HoldingEntries-1:0] older_o,
@@ -30,6 +32,7 @@ module jtg_sched_hold
   logic [HoldingEntries-1:0] valid_q;
   logic [HoldingEntries-1:0][FlowBits-1:0] flow_q;
   channel_t [HoldingEntries-1:0] channel_q;
+  logic [HoldingEntries-1:0][NumChannels-1:0] channel_hot_q;
   cycle_t [HoldingEntries-1:0] due_q;
   logic [HoldingEntries-1:0][HoldingEntries-1:0] older_q;
 
@@ -66,9 +69,10 @@ module jtg_sched_hold
   always_ff @(posedge clk_i) begin
     for (int index = 0; index < HoldingEntries; index++) begin
       if (insert[index]) begin
-        flow_q[index]    <= place_flow_i;
-        channel_q[index] <= place_channel_i;
-        due_q[index]     <= place_due_i;
+        flow_q[index]        <= place_flow_i;
+        channel_q[index]     <= place_channel_i;
+        channel_hot_q[index] <= place_channel_hot_i;
+        due_q[index]         <= place_due_i;
         for (int other = 0; other < HoldingEntries; other++) begin
           older_q[index][other] <= 1'b0;
           older_q[other][index] <= (other != index);
@@ -77,16 +81,22 @@ module jtg_sched_hold
     end
   end
 
-  assign valid_o   = valid_q;
-  assign flow_o    = flow_q;
-  assign channel_o = channel_q;
-  assign due_o     = due_q;
-  assign older_o   = older_q;
-  assign free_o    = free;
+  assign valid_o       = valid_q;
+  assign flow_o        = flow_q;
+  assign channel_o     = channel_q;
+  assign channel_hot_o = channel_hot_q;
+  assign due_o         = due_q;
+  assign older_o       = older_q;
+  assign free_o        = free;
 
   // at most five entries held at the end of a cycle, and only present cells move
   `JTG_ASSERT(HoldingRoom, !(&valid_q))
   `JTG_ASSERT(MoversPresent, (move_i[HoldingEntries-1:0] & ~valid_q) == '0)
   `JTG_ASSERT(PlacedMoverPresent, move_i[HoldingEntries] |-> place_i)
+
+  for (genvar index = 0; index < HoldingEntries; index++) begin : g_check
+    `JTG_ASSERT(ChannelHot,
+                valid_q[index] |-> channel_hot_q[index] == NumChannels'(1) << channel_q[index])
+  end
 
 endmodule

@@ -27,17 +27,20 @@ module jtg_sched_select
     input  logic      [HoldingEntries-1:0]                     hold_valid_i,
     input  logic      [HoldingEntries-1:0][      FlowBits-1:0] hold_flow_i,
     input  channel_t  [HoldingEntries-1:0]                     hold_channel_i,
+    input  logic      [HoldingEntries-1:0][   NumChannels-1:0] hold_channel_hot_i,
     input  cycle_t    [HoldingEntries-1:0]                     hold_due_i,
     input  logic      [HoldingEntries-1:0][HoldingEntries-1:0] hold_older_i,
     // cell placed now and the cell in F1, placed in the next cycle
     input  logic                                               placed_i,
     input  logic      [      FlowBits-1:0]                     placed_flow_i,
     input  channel_t                                           placed_channel_i,
+    input  logic      [   NumChannels-1:0]                     placed_channel_hot_i,
     input  cycle_t                                             placed_due_i,
     input  logic                                               forming_i,
     input  logic                                               forming_drop_i,
     input  logic      [      FlowBits-1:0]                     forming_flow_i,
     input  channel_t                                           forming_channel_i,
+    input  logic      [   NumChannels-1:0]                     forming_channel_hot_i,
     input  cycle_t                                             forming_due_i,
     // credit of the next cycle
     input  logic      [   NumChannels-1:0]                     credit_next_ok_i,
@@ -59,6 +62,7 @@ module jtg_sched_select
 );
 
   typedef logic [ViewItems-1:0] view_set_t;
+  typedef logic [NumChannels-1:0] channel_set_t;
 
   // order item of a late head that arrived by a move in the last cycle
   logic [NumChannels-1:0] late_moved_q;
@@ -68,6 +72,7 @@ module jtg_sched_select
   item_set_t [ViewItems-1:0] item_of;
   logic [ViewItems-1:0] present;
   channel_t [ViewItems-1:0] channel_of;
+  channel_set_t [ViewItems-1:0] hot_of;
   logic [ViewItems-1:0][FlowBits-1:0] flow_of;
   cycle_t [ViewItems-1:0] due_of;
 
@@ -80,6 +85,8 @@ module jtg_sched_select
       present[ViewLate+channel] = late_valid_i[channel];
       channel_of[ViewWheel+channel] = channel_t'(channel);
       channel_of[ViewLate+channel] = channel_t'(channel);
+      hot_of[ViewWheel+channel] = channel_set_t'(1) << channel;
+      hot_of[ViewLate+channel] = channel_set_t'(1) << channel;
       flow_of[ViewWheel+channel] = wheel_flow_i[channel];
       flow_of[ViewLate+channel] = late_flow_i[channel];
       due_of[ViewWheel+channel] = wheel_due_i[channel];
@@ -89,17 +96,20 @@ module jtg_sched_select
       item_of[ViewHold+index] = item_set_t'(1) << (ItemHold + index);
       present[ViewHold+index] = hold_valid_i[index];
       channel_of[ViewHold+index] = hold_channel_i[index];
+      hot_of[ViewHold+index] = hold_channel_hot_i[index];
       flow_of[ViewHold+index] = hold_flow_i[index];
       due_of[ViewHold+index] = hold_due_i[index];
     end
     item_of[ViewPlaced] = item_set_t'(1) << (ItemForming);
     present[ViewPlaced] = placed_i;
     channel_of[ViewPlaced] = placed_channel_i;
+    hot_of[ViewPlaced] = placed_channel_hot_i;
     flow_of[ViewPlaced] = placed_flow_i;
     due_of[ViewPlaced] = placed_due_i;
     item_of[ViewForming] = forming_drop_i ? item_set_t'(1) << (ItemReplacement) : item_set_t'(1) << (ItemSuccessor);
     present[ViewForming] = forming_i;
     channel_of[ViewForming] = forming_channel_i;
+    hot_of[ViewForming] = forming_channel_hot_i;
     flow_of[ViewForming] = forming_flow_i;
     due_of[ViewForming] = forming_due_i;
   end
@@ -139,18 +149,19 @@ module jtg_sched_select
     return placed_first;
   endfunction
 
-  // holding movers: eligible, no eligible earlier cell of the channel
+  // Holding movers: eligible, no eligible earlier cell of the channel. The channels are compared
+  // one-hot, as registered beside the binary ones, so no decode sits in front of this search.
   localparam int unsigned NextItems = HoldItems + 1;
 
   function automatic logic [NextItems-1:0] holding_movers(
-      view_set_t eligible, view_set_t [ViewItems-1:0] order, channel_t [ViewItems-1:0] channel,
+      view_set_t eligible, view_set_t [ViewItems-1:0] order, channel_set_t [ViewItems-1:0] hot,
       logic [HoldingEntries-1:0][HoldingEntries-1:0] older);
     logic [NextItems-1:0] movers;
     for (int index = 0; index < NextItems; index++) begin
       movers[index] = eligible[ViewHold+index];
       for (int other = 0; other < NextItems; other++) begin
         if (other != index && eligible[ViewHold+other] &&
-            channel[ViewHold+other] == channel[ViewHold+index] &&
+            |(hot[ViewHold+other] & hot[ViewHold+index]) &&
             !precedes(
                 ViewHold + index, ViewHold + other, order, older
             )) begin
@@ -167,9 +178,9 @@ module jtg_sched_select
   logic [NextItems-1:0] next_mover;
 
   assign mover = hold_set_t'(holding_movers(
-      eligible_now & ~(view_set_t'(1) << ViewForming), ahead, channel_of, hold_older_i
+      eligible_now & ~(view_set_t'(1) << ViewForming), ahead, hot_of, hold_older_i
   ));
-  assign next_mover = holding_movers(eligible_next, ahead, channel_of, hold_older_i);
+  assign next_mover = holding_movers(eligible_next, ahead, hot_of, hold_older_i);
   assign move_item_o = mover;
 
   always_comb begin
@@ -179,10 +190,12 @@ module jtg_sched_select
     for (int index = 0; index < HoldItems; index++) begin
       item_flow_o[index]    = flow_of[ViewHold+index];
       item_channel_o[index] = channel_of[ViewHold+index];
-      if (mover[index]) begin
-        move_o[channel_of[ViewHold+index]]      = 1'b1;
-        move_flow_o[channel_of[ViewHold+index]] = flow_of[ViewHold+index];
-        move_due_o[channel_of[ViewHold+index]]  = due_of[ViewHold+index];
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        if (mover[index] && hot_of[ViewHold+index][channel]) begin
+          move_o[channel]      = 1'b1;
+          move_flow_o[channel] = flow_of[ViewHold+index];
+          move_due_o[channel]  = due_of[ViewHold+index];
+        end
       end
     end
   end
@@ -204,7 +217,7 @@ module jtg_sched_select
       moving = '0;
       next_moving = '0;
       for (int index = 0; index < NextItems; index++) begin
-        if (channel_of[ViewHold+index] == channel_t'(channel)) begin
+        if (hot_of[ViewHold+index][channel]) begin
           if (index < HoldItems) moving[ViewHold+index] = mover[index];
           next_moving[ViewHold+index] = next_mover[index];
         end
@@ -291,9 +304,11 @@ module jtg_sched_select
   always_comb begin
     moved_item = '0;
     for (int index = 0; index < HoldItems; index++) begin
-      if (mover[index]) begin
-        moved_item[channel_of[ViewHold+index]] = (index < HoldingEntries) ?
-            item_set_t'(1) << (ItemHold + index) : item_set_t'(1) << (ItemPlaced);
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        if (mover[index] && hot_of[ViewHold+index][channel]) begin
+          moved_item[channel] = (index < HoldingEntries) ?
+              item_set_t'(1) << (ItemHold + index) : item_set_t'(1) << (ItemPlaced);
+        end
       end
     end
   end
