@@ -439,7 +439,12 @@ The select stage compares and decodes channels only in one-hot form. Each
 holding entry, the F1 registers and the F2 registers keep the channel one-hot
 beside the 3-bit channel, registered from the same source, so the mover search,
 the late-head picks and the move decodes start at flops rather than behind a
-decoder.
+decoder. The order stage registers its order bits twice, and the mover search
+reads a copy of its own.
+
+The order between two channels' offers (step 4) is looked up for all four
+pairings of wheel head and late head beside step 3, and each channel's choice of
+head then picks one of the four results.
 
 Credit is not used in the order stage, and the select stage uses exactly
 ``C(c) > 0``. A commit in ``c`` requires that the commit stage's flag of a commit

@@ -397,6 +397,7 @@ module jtg_sched
 
   // order stage, for a commit two cycles later
   item_set_t [OrderItems-1:0] ahead;
+  item_set_t [OrderItems-1:0] ahead_move;
   item_set_t eligible_now;
   item_set_t eligible_next;
 
@@ -427,6 +428,7 @@ module jtg_sched
       .enable_base_i     (enable_base),
       .enable_offset_i   (enable_offset),
       .before_o          (ahead),
+      .before_move_o     (ahead_move),
       .eligible_now_o    (eligible_now),
       .eligible_next_o   (eligible_next)
   );
@@ -439,6 +441,7 @@ module jtg_sched
       .rst_ni               (rst_ni),
       .clear_i              (clear),
       .before_i             (ahead),
+      .before_move_i        (ahead_move),
       .eligible_now_i       (eligible_now),
       .eligible_next_i      (eligible_next),
       .wheel_valid_i        (wheel_valid),

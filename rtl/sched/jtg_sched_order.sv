@@ -35,6 +35,7 @@ module jtg_sched_order
     input  logic      [              17:0] enable_offset_i,
     // order of every pair and eligibility, registered
     output item_set_t [    OrderItems-1:0] before_o,
+    output item_set_t [    OrderItems-1:0] before_move_o,
     output item_set_t                      eligible_now_o,
     output item_set_t                      eligible_next_o
 );
@@ -259,9 +260,11 @@ module jtg_sched_order
     end
   end
 
-  // the commit picks last, order bits are data and every cycle overwrites them
+  // The commit picks last, order bits are data and every cycle overwrites them. The order bits
+  // are registered twice, one copy for the select stage's mover search, to halve their fanout.
   always_ff @(posedge clk_i) begin
     before_o        <= commit_i ? committed_ahead : kept_order;
+    before_move_o   <= commit_i ? committed_ahead : kept_order;
     eligible_now_o  <= commit_i ? committed_now : kept_now;
     eligible_next_o <= commit_i ? committed_next : kept_next;
   end

@@ -12,6 +12,7 @@ module jtg_sched_select
     input  logic                                               clear_i,
     // order stage of the last cycle
     input  item_set_t [    OrderItems-1:0]                     before_i,
+    input  item_set_t [    OrderItems-1:0]                     before_move_i,
     input  item_set_t                                          eligible_now_i,
     input  item_set_t                                          eligible_next_i,
     // queue heads
@@ -114,20 +115,26 @@ module jtg_sched_select
     due_of[ViewForming] = forming_due_i;
   end
 
-  // order bits and eligibility of this cycle's cells, picked from the registered ones
+  // order bits and eligibility of this cycle's cells, picked from the registered ones, and the
+  // order bits again from the mover search's own copy
   view_set_t [ViewItems-1:0] ahead;
+  view_set_t [ViewItems-1:0] move_ahead;
   view_set_t eligible_now;
   view_set_t eligible_next;
 
   always_comb begin
     for (int first = 0; first < ViewItems; first++) begin
       item_set_t row;
+      item_set_t move_row;
       row = '0;
+      move_row = '0;
       for (int item = 0; item < OrderItems; item++) begin
         if (item_of[first][item]) row = row | before_i[item];
+        if (item_of[first][item]) move_row = move_row | before_move_i[item];
       end
       for (int second = 0; second < ViewItems; second++) begin
         ahead[first][second] = |(row & item_of[second]);
+        move_ahead[first][second] = |(move_row & item_of[second]);
       end
       eligible_now[first]  = present[first] && |(item_of[first] & eligible_now_i);
       eligible_next[first] = present[first] && |(item_of[first] & eligible_next_i);
@@ -178,9 +185,9 @@ module jtg_sched_select
   logic [NextItems-1:0] next_mover;
 
   assign mover = hold_set_t'(holding_movers(
-      eligible_now & ~(view_set_t'(1) << ViewForming), ahead, hot_of, hold_older_i
+      eligible_now & ~(view_set_t'(1) << ViewForming), move_ahead, hot_of, hold_older_i
   ));
-  assign next_mover = holding_movers(eligible_next, ahead, hot_of, hold_older_i);
+  assign next_mover = holding_movers(eligible_next, move_ahead, hot_of, hold_older_i);
   assign move_item_o = mover;
 
   always_comb begin
@@ -242,26 +249,79 @@ module jtg_sched_select
     end
   end
 
+  // Order of two channels' offers. It is formed for each pairing of wheel and late heads beside
+  // the choice between them, which then picks one, so that choice is not chained in front of
+  // the order lookup. A late head is the channel's late-queue head or a holding item.
+  localparam int unsigned LateItems = NextItems + 1;
+
+  typedef logic [$clog2(ViewItems)-1:0] view_index_t;
+
+  function automatic view_index_t late_view(int unsigned channel, int unsigned index);
+    return view_index_t'((index == 0) ? ViewLate + channel : ViewHold + index - 1);
+  endfunction
+
+  logic [NumChannels-1:0][  LateItems-1:0] late_set;
+  logic [  ViewItems-1:0][NumChannels-1:0] ahead_of_late;
+  logic [NumChannels-1:0][NumChannels-1:0] wheel_wheel;
+  logic [NumChannels-1:0][NumChannels-1:0] wheel_late;
+  logic [NumChannels-1:0][NumChannels-1:0] late_wheel;
+  logic [NumChannels-1:0][NumChannels-1:0] late_late;
+  logic [NumChannels-1:0][NumChannels-1:0] offer_ahead;
+
+  always_comb begin
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      for (int index = 0; index < LateItems; index++) begin
+        late_set[channel][index] = late_pick[channel][late_view(channel, index)];
+      end
+    end
+    for (int item = 0; item < ViewItems; item++) begin
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        ahead_of_late[item][channel] = 1'b0;
+        for (int index = 0; index < LateItems; index++) begin
+          if (late_set[channel][index] && ahead[item][late_view(channel, index)]) begin
+            ahead_of_late[item][channel] = 1'b1;
+          end
+        end
+      end
+    end
+    for (int first = 0; first < NumChannels; first++) begin
+      for (int second = 0; second < NumChannels; second++) begin
+        wheel_wheel[first][second] = ahead[ViewWheel+first][ViewWheel+second];
+        wheel_late[first][second]  = ahead_of_late[ViewWheel+first][second];
+        late_wheel[first][second]  = 1'b0;
+        late_late[first][second]   = 1'b0;
+        for (int index = 0; index < LateItems; index++) begin
+          if (late_set[first][index]) begin
+            late_wheel[first][second] = late_wheel[first][second] ||
+                ahead[late_view(first, index)][ViewWheel+second];
+            late_late[first][second] = late_late[first][second] ||
+                ahead_of_late[late_view(first, index)][second];
+          end
+        end
+        if (take_late[first]) begin
+          offer_ahead[first][second] = take_late[second] ? late_late[first][second] :
+              late_wheel[first][second];
+        end else begin
+          offer_ahead[first][second] = take_late[second] ? wheel_late[first][second] :
+              wheel_wheel[first][second];
+        end
+      end
+    end
+  end
+
   // smallest due among channels with credit, the lower channel on a tie
-  view_set_t [NumChannels-1:0] offer_before;
   logic [NumChannels-1:0] candidate;
   logic [NumChannels-1:0] winner;
 
   always_comb begin
-    for (int channel = 0; channel < NumChannels; channel++) begin
-      offer_before[channel] = '0;
-      for (int item = 0; item < ViewItems; item++) begin
-        if (pick[channel][item]) offer_before[channel] = offer_before[channel] | ahead[item];
-      end
-    end
     candidate = offer_ok & credit_next_ok_i;
     for (int channel = 0; channel < NumChannels; channel++) begin
       winner[channel] = candidate[channel];
       for (int other = 0; other < NumChannels; other++) begin
-        if (other < channel && candidate[other] && !(|(offer_before[channel] & pick[other]))) begin
+        if (other < channel && candidate[other] && !offer_ahead[channel][other]) begin
           winner[channel] = 1'b0;
         end
-        if (other > channel && candidate[other] && |(offer_before[other] & pick[channel])) begin
+        if (other > channel && candidate[other] && offer_ahead[other][channel]) begin
           winner[channel] = 1'b0;
         end
       end
@@ -335,6 +395,7 @@ module jtg_sched_select
     late_item_q   <= moved_item;
   end
 
+  `JTG_ASSERT(MoveOrderCopy, before_move_i == before_i)
   `JTG_ASSERT(WinnerOneHot, $onehot0(winner))
   `JTG_ASSERT(WinnerHasCredit, |winner |-> |(winner & credit_next_ok_i))
 
