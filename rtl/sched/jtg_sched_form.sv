@@ -491,6 +491,10 @@ module jtg_sched_form
   end
 
   // F2: placement, ramp clamp, ideal times and the write-back
+  localparam int unsigned SuccessorCopies = 4;
+  localparam int unsigned UpperBits = IdealBits - GapBits;
+  localparam int unsigned UpperPart = UpperBits / SuccessorCopies;
+
   logic f2_start_q;
   channel_t f2_channel_q;
   logic [NumChannels-1:0] f2_channel_hot_q;
@@ -499,6 +503,8 @@ module jtg_sched_form
   ideal_t f2_ideal_q;
   logic [IdealBits-GapBits-1:0] f2_ideal_upper_q;
   gap_t f2_gap_q;
+  gap_t [SuccessorCopies-1:1] f2_copy_ideal_q;
+  gap_t [SuccessorCopies-1:1] f2_copy_gap_q;
   gap_sum_t f2_ramp_sum_q;
   gap_t f2_ramp_limit_q;
   logic f2_ramp_falling_q;
@@ -533,6 +539,10 @@ module jtg_sched_form
     f2_ramp_falling_q                   <= profile_i.step[GapBits-1];
     f2_kill_q                           <= table_write_go && table_flow == f1_flow_q;
     f2_fields_q                         <= f1_fields;
+    for (int copy = 1; copy < SuccessorCopies; copy++) begin
+      f2_copy_ideal_q[copy] <= f1_ideal[GapBits-1:0];
+      f2_copy_gap_q[copy]   <= f1_gap;
+    end
   end
 
   // Far cells go to the wheel and near ones to the holding set, a first cell of the run start
@@ -601,9 +611,13 @@ module jtg_sched_form
   assign ideal_write_addr         = f2_flow_q;
   assign ideal_write_data.current = f2_ideal_q;
 
-  // the upper part of I + G was incremented in F1, and the carry out of the gap's bits picks it
+  // The upper part of I + G was incremented in F1, and the carry out of the gap's bits picks it.
+  // That carry would select every upper bit of the RAM's write data and of the collision
+  // register, so each part of the upper bits takes it from an adder of its own, fed by register
+  // copies that synthesis keeps apart.
   gap_t f2_successor_low;
-  logic f2_successor_carry;
+  logic [SuccessorCopies-1:0] f2_successor_carry;
+  logic [UpperBits-1:0] f2_successor_upper;
 
   jtg_prefix_adder #(
       .WIDTH(GapBits)
@@ -612,18 +626,38 @@ module jtg_sched_form
       .b_i    (f2_gap_q),
       .carry_i(1'b0),
       .sum_o  (f2_successor_low),
-      .carry_o(f2_successor_carry)
+      .carry_o(f2_successor_carry[0])
   );
 
-  assign ideal_write_data.successor = {
-    f2_successor_carry ? f2_ideal_upper_q : f2_ideal_q[IdealBits-1:GapBits], f2_successor_low
-  };
+  for (genvar copy = 1; copy < SuccessorCopies; copy++) begin : g_carry
+    gap_t unused_sum;
+
+    jtg_prefix_adder #(
+        .WIDTH(GapBits)
+    ) u_carry (
+        .a_i    (f2_copy_ideal_q[copy]),
+        .b_i    (f2_copy_gap_q[copy]),
+        .carry_i(1'b0),
+        .sum_o  (unused_sum),
+        .carry_o(f2_successor_carry[copy])
+    );
+  end
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < UpperBits; bit_index++) begin
+      f2_successor_upper[bit_index] = f2_successor_carry[bit_index/UpperPart] ?
+          f2_ideal_upper_q[bit_index] : f2_ideal_q[GapBits+bit_index];
+    end
+  end
+
+  assign ideal_write_data.successor = {f2_successor_upper, f2_successor_low};
 
   `JTG_ASSERT(StartReadsAlone, start_read |-> !f0_read)
   `JTG_ASSERT(NoWriteBackInF1, f1_valid_q && f2_valid_q |-> f1_flow_q != f2_flow_q)
   `JTG_ASSERT(CommitNotInF1, choose_i && f1_valid_q |-> f1_flow_q != choose_flow_i)
   `JTG_ASSERT(FormingChannelHot, f1_valid_q |-> f1_channel_hot_q == NumChannels'(1) << f1_channel_q)
   `JTG_ASSERT(PlaceChannelHot, f2_valid_q |-> f2_channel_hot_q == NumChannels'(1) << f2_channel_q)
+  `JTG_ASSERT(SuccessorCarryCopies, f2_valid_q |-> &f2_successor_carry || !(|f2_successor_carry))
   `JTG_ASSERT(DeltaInRange, f1_valid_q |-> f1_delta <= delta_t'(1 << GapIntBits))
 
 endmodule
