@@ -680,6 +680,9 @@ formation cannot afford. The sums of the delta, ``A + P << 8``, the ramp step,
 the burst compare and the low 40 bits of ``I + G`` are therefore parallel-prefix
 adders (``jtg_prefix_adder``). The upper 32 bits of ``I + G`` are incremented in
 F1, and F2 picks them or ``I``'s own by the carry out of the low 40 bits.
+That carry would select 64 bits (the ideal RAM's write data and the collision
+register), so each quarter of the upper bits takes it from an adder of its own,
+fed by register copies of the low 40 bits of ``I`` and of ``G``.
 
 .. list-table:: Forwards of the formation
    :header-rows: 1
