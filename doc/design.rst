@@ -994,7 +994,7 @@ reset.
 The next pointers stay in flip-flops. One port's array of 512 x 9 bits with 19
 write ports and 2 read ports synthesizes to 76,757 cells, 4,969 of them
 flip-flops, and 10,241 um2 (``make synth-unit UNIT=jtg_sched_links`` at the
-default size, on the RTL of 2cb0947). Its worst path runs from a read address
+default size, on the RTL of 730ccdc). Its worst path runs from a read address
 at the unit's input to the read data at its output. The decode of the
 registered requests into the array starts at the request registers. Within the
 scheduler the read address of a refill does not depend on the commit. It is the
@@ -1165,11 +1165,11 @@ Size by sub-unit
 ~~~~~~~~~~~~~~~~
 
 One port's scheduler at the default size, each sub-unit synthesized alone
-with ``make synth-unit UNIT=...`` on the RTL of 2cb0947 (the link store with
+with ``make synth-unit UNIT=...`` on the RTL of 730ccdc (the link store with
 the 19 write ports and 2 read ports that the scheduler gives it). The
 formation's figures include the flow table unit, its flop arrays and the
 random gap logic, which it instantiates. The whole scheduler (``make
-synth-unit UNIT=jtg_sched``) gave 313,217 cells, 43,191 flip-flops and 126
+synth-unit UNIT=jtg_sched``) gave 313,437 cells, 43,574 flip-flops and 126
 macros on the same RTL.
 
 .. list-table::
@@ -1182,25 +1182,25 @@ macros on the same RTL.
      - Area (um2)
    * - ``jtg_sched_form`` (with ``jtg_sched_table``, ``jtg_sched_fields`` and
        ``jtg_sched_gap``)
-     - 118,740
-     - 28,052
+     - 118,405
+     - 28,317
      - 28
-     - 24,833
+     - 24,891
    * - ``jtg_sched_fields``
-     - 90,808
+     - 90,505
      - 24,256
      - 0
-     - 13,664
+     - 13,631
    * - ``jtg_sched_links``
      - 76,757
      - 4,969
      - 0
      - 10,241
    * - ``jtg_sched_order``
-     - 62,115
-     - 926
+     - 63,886
+     - 1,602
      - 0
-     - 6,931
+     - 7,199
    * - ``jtg_sched_wheel``
      - 21,063
      - 3,757
@@ -1217,20 +1217,15 @@ macros on the same RTL.
      - 6
      - 2,687
    * - ``jtg_sched_select``
-     - 8,157
+     - 8,283
      - 293
      - 0
-     - 1,121
-   * - ``jtg_sched_commit``
-     - 859
-     - 25
-     - 8
-     - 2,300
+     - 1,134
    * - ``jtg_sched_hold``
-     - 1,234
-     - 402
+     - 1,379
+     - 450
      - 0
-     - 183
+     - 205
    * - ``jtg_sched_run``
      - 1,203
      - 122
@@ -1246,21 +1241,29 @@ macros on the same RTL.
      - 265
      - 0
      - 181
+   * - ``jtg_sched_commit``
+     - 859
+     - 25
+     - 8
+     - 2,300
 
 Timing risks
 ~~~~~~~~~~~~
 
-The select stage is the longest path: mover and late-head selection, offer
+The select stage is the deepest logic: mover and late-head selection, offer
 selection, channel order from one-hot picks of order bits, the credit mask and a
-26-way record mux. Its worst paths start at the channel of a holding entry or of
-the cell placed in the select cycle, whose compares with each channel feed the
-movers. In ``make synth`` on 2cb0947 they miss by up to -169.3 ps by the timing
-report (44 levels), and they are 193 of its 217 failing endpoints. The order
-stage's successor compares sit behind the delta read and its forward from F2 (4
-endpoints, -108.7 ps from the F2 flow register), and the formation's successor
-due behind the same read (20 endpoints, -10.7 ps). Synthesis maps every add and
-subtraction to a ripple chain, so the wide sums of the formation and the due
-compares are prefix networks written out in the RTL.
+26-way record mux. Its channel compares take one-hot copies of the held, placed
+and forming cells' channels, registered beside the binary ones, and the order
+of two channels' offers is looked up for every pairing of wheel and late heads
+beside the choice between them, so neither a channel decode nor the head choice
+sits in front of the order lookup. The order stage's successor compares sit
+behind the delta read of the selection's flow and its forward from F2, and the
+formation's successor due behind the same read. In ``make synth`` on 730ccdc
+every one of these paths meets, and the worst path of the schedulers (+13.3
+ps) is the formation's ideal write. In the scheduler synthesized alone the
+order stage's successor eligibility misses by -94.6 ps (see the known issues).
+Synthesis maps every add and subtraction to a ripple chain, so the wide sums of
+the formation and the due compares are prefix networks written out in the RTL.
 
 The commit arrives late from the quiesce flag and ``desc_ready`` and picks
 some 3,000 loads: the order and eligibility registers, every queue register and
@@ -1630,7 +1633,7 @@ Every unit is laid out with the common settings of the layout flow, except
 the six below, which the flow gives settings of their own.
 
 The control unit (over 8,000 pins, the table buses of every unit) and the
-select stage (2,726 pins, every queue head and holding entry) have more ports
+select stage (some 3,500 pins, every queue head and holding entry) have more ports
 than a die at the common utilization has pin slots. Their dies are sized by
 their pins instead, with a pin on every track and the core filled to a
 quarter. The scheduler's run unit passes the table buses through about 1,200

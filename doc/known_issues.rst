@@ -13,98 +13,69 @@ Timing and area
 
    * - Issue
      - Reason or figure
-   * - 384 MHz is not met by the whole design
-     - ``make synth`` of the default build on the RTL of 2cb0947 (3,259,662
-       cells) meets the clock by the estimate with 6.2 ps to spare and misses
-       by -169.3 ps by the timing report, from the channel of a holding entry
-       (``u_hold.channel_q``) to the selected due (``u_select.sel_due_o``), 44
-       levels. All 217 failing endpoints are in the schedulers: 193 in the
-       select stage (the worst above, and -125.3 ps from the placed cell's
-       channel register ``u_form.f2_channel_q``), 4 in the order stage (-108.7
-       ps from the formation's F2 flow register through the successor's delta
-       forward) and 20 in the formation (-10.7 ps, the same start). The
-       formation's cycle plan (arrays addressed from registers, the random
-       spread's product in F1, the arrays written from F2), the commit formed
-       from both outcomes and the next pointers' write stage were built first,
-       and each unit then had two timing attempts. The first whole-design
-       build of that structure, with the formation's prefix adders, gave
-       -243.8 ps by the timing report and -37.7 ps by the estimate (RTL of
-       370f3b0), with the order stage's ripple compares worst. The second
-       added a prefix carry to every due compare (2cb0947). The select
-       stage's paths decode each 3-bit channel register into eight compares
-       behind an inverter with some twenty loads. A one-hot copy of the held
-       and placed channels for the select stage would take that decode off
-       the path, and is not built.
-   * - 384 MHz is not met by one port's flow scheduler alone
-     - ``make synth-unit UNIT=jtg_sched`` on the RTL of 2cb0947 (313,217 cells)
-       meets the clock by the estimate with 70.2 ps to spare and misses by
-       -218.8 ps by the timing report, from the placed cell's channel register
-       (``u_form.f2_channel_q``) to the selected due, 39 levels. All 57 failing
-       endpoints are on that path. No failing path starts at the inputs
-       ``quiesce_i`` and ``desc_ready_i`` any more.
+   * - One port's flow scheduler alone misses 384 MHz by the timing report
+     - ``make synth-unit UNIT=jtg_sched`` on the RTL of 730ccdc (313,437 cells)
+       meets the clock by the estimate with 37.5 ps to spare and misses by
+       -94.6 ps by the timing report, from the registered selection's flow
+       (``u_select.sel_flow_o``) to the order stage's eligibility of the
+       successor in the next cycle (``u_order.eligible_next_o``), 42 levels,
+       and by -18.9 ps from the same register to the formation's successor due
+       (``u_form.f1_due_q``). Both paths read the flow's delta from the
+       formation arrays and add it to the due before the compare. In the whole
+       design (``make synth`` on 730ccdc) every path of the schedulers meets,
+       worst +13.3 ps, and so does every unit's layout. Synthesis draws its
+       cells anew on any change of the text, and these paths have no margin
+       for the draw. Shortening them is the next timing step and is not
+       built.
    * - Scheduler next pointers are flip-flops
      - The requirements keep the wheel's flow lists in SRAM. The next pointers
        of a port are flip-flops with 19 write ports, 76,757 cells at the
-       default size on the RTL of 2cb0947 (``make synth-unit
+       default size on the RTL of 730ccdc (``make synth-unit
        UNIT=jtg_sched_links``), because no
        organization of the one-read one-write register files takes the writes
        of one cycle (design manual, Flow scheduler, Cell store and next
        pointers).
    * - The block is laid out unit by unit
-     - The smallest configuration synthesizes to 531,228 cells on the RTL
-       of d0ff360 (``make netlist-test``), far past the 40,000 cells of one
+     - The smallest configuration synthesizes to 559,636 cells on the RTL
+       of 730ccdc (``make netlist-test``), far past the 40,000 cells of one
        layout, so each unit is laid out alone with the top's port budget at
        its ports. A path through logic on both sides of a unit boundary is
-       timed in full only by synthesis of the top (``make synth``, the row on
-       the whole design above).
-   * - The units changed since d0ff360 are not laid out on the current RTL
-     - The layout table of the README comes from the RTL of d0ff360. The
-       builder and the scheduler's commit, formation, formation arrays,
-       holding set, links, order, profile, queue, run, select and wheel units
-       have changed since, the flow table unit (``jtg_sched_table``) is new,
-       and none of them has been laid out or proved equal after layout on the
-       current RTL. The netlist run from X (``make netlist-test``) was last
-       made on d0ff360 as well.
+       timed in full only by synthesis of the top (``make synth``).
    * - The queue and the holding set need a hold repair of their own
      - Nearly every output of these units comes straight from a register, and
        at the fast corner each such output needs several hold buffers to meet
        the port's minimum output delay (Jasmine-TG design, section Layout
        settings). With the common settings the hold repair acts on the fast
        corner and the output ports, but stops at its cap of a fifth of the
-       cell count (946 and 1,154 cells after synthesis) after the clock tree
+       cell count (958 and 1,325 cells after synthesis) after the clock tree
        and again after global routing, and the endpoints still missing hold
-       keep none of their buffers. On the RTL of 596ea36 ``make pnr
-       PNR_UNIT=jtg_sched_queue`` then leaves 13 outputs with negative hold
-       slack at the fast corner, worst -18.2 ps from ``wheel_q`` to
-       ``link_wheel_flow_o``, and ``make pnr PNR_UNIT=jtg_sched_hold`` leaves
-       157, worst -29.0 ps from ``channel_q`` to ``channel_o``, none of them
-       with a hold buffer. No other unit laid out on f2cab9c or 596ea36
-       reaches the cap. A second hold repair after the clock tree without the
-       cap (``syn/hold_repair.tcl``, given to these two units alone) adds 430
-       and 921 buffers, and both units then meet both corners (Jasmine-TG,
-       section Layout), worst hold slack 17.7 ps and 17.1 ps at the fast
-       corner. The holding set grows from 282 um2 to 336 um2. Both routed
-       netlists are proved equal to the RTL (``make pnr-equiv``).
+       keep none of their buffers. On the RTL of 730ccdc ``make pnr
+       PNR_UNIT=jtg_sched_queue`` with the common settings then misses hold at
+       the fast corner by -24.6 ps, from ``wheel_q`` to ``wheel_flow_o``, and
+       ``make pnr PNR_UNIT=jtg_sched_hold`` by -28.0 ps, from ``older_q`` to
+       ``older_o``. A second hold repair after the clock tree without the cap
+       (``syn/hold_repair.tcl``, given to these two units alone) takes the
+       queue from 2,138 to 2,252 cells and the holding set from 2,758 to
+       3,384 cells (316 um2 to 374 um2), and both then meet both corners,
+       worst hold slack 17.5 ps and 16.3 ps at the fast corner (the README's
+       layout table).
    * - The register files' pin access needs settings of the wheel's own
      - Each register file has its 210 signal pins in one M4 column, 24 nm from
        the macro's own M4 supply straps, so an M4-M5 via dropped onto a pin
-       breaks the spacing to them. With the common settings the wheel, with 56
-       of these macros, leaves 5,443 router DRC violations on the RTL of
-       09f3c36, 5,118 of them on M4 and nearly all within 0.15 um of a pin
-       column, and the extraction of the final report refuses the layout.
-       With the macros moved onto the track grid alone, the pins half-way
-       between M5 tracks, 1,992 violations and unrouted nets are left after
-       four rounds. With an M5 routing obstruction along each pin edge as
-       well, the wheel routes with no violation and meets both corners
-       (``make pnr PNR_UNIT=jtg_sched_wheel``, Jasmine-TG, section Layout),
-       and its routed netlist is proved equal to the RTL (``make pnr-equiv
-       PNR_UNIT=jtg_sched_wheel``). Both settings are given to the wheel alone
-       (Jasmine-TG design, section Layout settings). The other units with
-       register files route clean without them. On the RTL of d0ff360 the
-       wheel also needs a placement density of 0.50: at the common 0.55 the
-       router leaves three M4 spacing violations between a clock leaf wire and
-       one register file's pin edge and supply strap, the same with another
-       router seed.
+       breaks the spacing to them. On the RTL of 730ccdc ``make pnr
+       PNR_UNIT=jtg_sched_wheel`` with the common settings, for the wheel's 56
+       of these macros, ends its detailed routing with 4,652 violations,
+       4,455 of them on M4 and most at pin columns hemmed in by the supply
+       wires, and with unrouted nets, so the flow stops there. With the macros
+       moved onto the track grid and an M5 routing obstruction along each pin
+       edge, but the common placement density of 0.55, the router leaves six
+       M4 spacing violations where clock leaf wires end at two register
+       files' pin edges and supply straps. With both settings and a density of
+       0.50 the wheel routes with no violation, meets both corners and its
+       routed netlist is proved equal to the RTL (the README's layout table).
+       The settings are given to the wheel alone (Jasmine-TG design, section
+       Layout settings). The other units with register files route clean
+       without them.
    * - Builder ``idle_o`` is not a flop output
      - It depends on ``tx_tready_i`` through one gate so that a resynchronization
        leaves phase ``STOP`` in the accept cycle of the last beat.
@@ -156,23 +127,23 @@ Verification
        commits, but not a flush after a commit, a second run after commits or
        a wrap of either wheel (Formal proofs, section Limits). The proof also
        takes no flow write from the run start until the scan runs, although the
-       unit allows them. With flow writes in every cycle its tasks reach only
-       23 cycles in 25 minutes on a machine loaded about twice over, far past
-       the time limits of ``make formal``. Each of its nine tasks takes 100 s
-       to 269 s of processor time, of the 900 s that ``make formal`` allows
-       each process, and up to 740 s of wall time beside coverage (``make
-       formal`` in an eight-core CI run).
-   * - A CI run on two cores takes 5,850 s of the two hours that CI allows
-     - A clean-clone ``.ci/run`` limited to two cores of this machine, with an
-       empty HOME, on 5ad74be, passed 193 checks in 5,850 s: lint 346 s, the
-       simulator's tests 1,266 s, elaboration 9 s, formal 1,174 s (no proof
-       task over 240 s of processor time, of its 900 s limit), coverage 2,797 s
-       and mutants 247 s. That is inside the 7,200 s limit by 1,350 s, not by
-       the wide margin aimed at. The slowest cases are the Verilator coverage
-       runs of ``test_top_rx_late_merge`` (1,277 s with its eight-port build)
-       and ``test_sched_long`` (960 s). The current revision adds top-level
-       cases, among them the enable sweeps of ``test_top_sched_hazards``,
-       whose wall clock limit is 2,400 s, and has not been run on two cores.
+       unit allows them. With flow writes in every cycle its tasks run far
+       past the time limits of ``make formal``. In the CI run on f719619 (the
+       RTL of 730ccdc) each of its nine tasks took 126 s to 338 s of
+       processor time, of the 900 s that ``make formal`` allows each process.
+   * - A CI run on two cores may come close to the two hours that CI allows
+     - No CI run on two cores was made on the release RTL. The clean-clone run
+       on f719619 limited to four cores (README, Running) used 13,635 s of
+       processor time in steps that each run alone on fewer than six cores:
+       lint 999 s, the simulator's tests 3,178 s, formal 2,650 s, coverage
+       6,277 s and mutants 512 s. Spread over two cores that is some 6,800 s
+       of the 7,200 s limit, far short of the margin aimed at and not the half
+       hour aimed at. The longest cases are ``test_sched_long``, 1,540 s in
+       the Verilator coverage run and 527 s on the simulator, and the
+       coverage runs of ``test_top_full_ports`` (807 s) and
+       ``test_top_rx_late_merge`` (798 s, with its eight-port build). The
+       Verilator run of ``test_sched_long`` takes three times the simulator's
+       time for reasons not yet found.
    * - No wait bound of one cell is proved
      - The emission rule lets every cell due no later than a waiting one go
        first, and a gap below one cycle gives a flow many such cells in a row,

@@ -14,17 +14,18 @@ software is [sw/jtg_regs.h](sw/jtg_regs.h).
 
 ## Status
 
-The block is not released, because it does not meet the 384 MHz clock. The
-whole design meets it by the synthesis estimate (+6.2 ps) and misses by
--169.3 ps by the timing report (`make synth`), in the select stage of the
-flow schedulers, and one port's flow scheduler alone misses by the timing
-report as well (`make synth-unit UNIT=jtg_sched`). The layout table and the
-netlist run from X come from an earlier RTL, d0ff360, on which every unit
-routed clean, met both corners and was proved equal to its RTL. Most of the
-scheduler's units and the builder have changed since and are not laid out
-on the current RTL. Every unit and feature of the requirements is built and
-runs at the top level, and no data corruption or hang is known. The
-synthesis figures below come from the RTL of revision 2cb0947.
+Release 1.0 is the RTL of revision 730ccdc. On it the whole design meets the
+384 MHz clock at the ASAP7 slow corner by the timing report (+13.3 ps) and by
+the synthesis estimate (+6.2 ps) (`make synth`), every unit of the layout list
+routes with no DRC violation, meets both corners and is proved equal to its
+RTL (`make pnr`, `make pnr-equiv`), and the synthesis netlist of the smallest
+configuration runs a top-level test from X (`make netlist-test`). Every unit
+and feature of the requirements is built and runs at the top level, and no
+data corruption or hang is known. Every figure below comes from the RTL of
+730ccdc, and those of the CI run from f719619, which has the same RTL. One
+port's flow scheduler synthesized alone misses the clock by the timing
+report, while the same logic meets it in the whole design (see the known
+issues).
 
 ## Block diagram
 
@@ -124,12 +125,13 @@ formal` runs as many proof tasks at a time as there are cores, and limits each
 process of a task by its processor time, so a loaded machine does not stop a
 proof. Each step prints its wall and processor time.
 
-A clean-clone CI run on d0ff360 with an empty HOME, limited to four cores of
-this machine (`bash .ci/run`), took 3,085 s and passed 198 checks: lint 239 s
-(779 s of processor time), the simulator's tests 642 s (2,306 s), elaboration
-8 s, formal 606 s (2,202 s), coverage 1,436 s (5,646 s, 41 cases) and mutants
-146 s (472 s). The netlist run from X ran on the other four cores during its
-first 19 minutes.
+A clean-clone CI run on f719619 (the RTL of 730ccdc, with one more sentence
+in the design manual) with an empty HOME, limited to four cores of this
+machine (`bash .ci/run`), took 3,757 s and passed 205 checks: lint 306 s
+(999 s of processor time), the simulator's tests 945 s (3,178 s),
+elaboration 10 s, formal 716 s (2,650 s), coverage 1,620 s (6,277 s, 42
+cases) and mutants 148 s (512 s). The layouts and the netlist run of the
+release ran on the other four cores beside it.
 
 ## Parameters
 
@@ -149,7 +151,7 @@ a minimum and a maximum input or output delay.
 
 The block is far larger than the 40,000 cells that one layout takes. Even the
 smallest configuration (`NUM_PORTS` 2, `FLOWS_PER_PORT` 64, `WINDOW` 32)
-synthesizes to 531,228 cells (`make netlist-test`), so the block is laid out
+synthesizes to 559,636 cells (`make netlist-test`), so the block is laid out
 unit by unit at that configuration, from the same settings and constraints,
 and each unit's ports get the same budget as the top's ports. The scheduler
 is laid out by its parts, and its own module holds only their instances.
@@ -167,16 +169,12 @@ queue and the holding set repair hold a second time after the clock tree
 (`unit_flow_jtg_sched_queue`, `unit_flow_jtg_sched_hold`).
 
 Every row below is measured by `make pnr PNR_UNIT=unit` and `make pnr-equiv
-PNR_UNIT=unit` on the RTL of revision d0ff360. Cells exclude fill and
-tap cells, and are counted after layout, with the clock tree and the repair
-buffers. The builder and the scheduler's units other than the slip table
-have changed since then and have not been laid out again, and the flow table
-unit (`jtg_sched_table`), which the formation holds, is in the layout list
-without a row yet.
+PNR_UNIT=unit` on the RTL of 730ccdc. Cells exclude fill and tap cells, and
+are counted after layout, with the clock tree and the repair buffers.
 
 | Unit | Cells | Area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted | Routed netlist equal to RTL |
 |---|---|---|---|---|---|---|---|---|---|
-| `jtg_builder` | 11,145 | 1,601 | 241.6 | 50.4 | 932.1 | 11.0 | 0 | 0 | proved |
+| `jtg_builder` | 11,352 | 1,630 | 419.6 | 38.3 | 962.2 | 12.9 | 0 | 0 | proved |
 | `jtg_verifier` | 14,370 | 2,038 | 786.4 | 36.8 | 1,011.9 | 8.9 | 0 | 0 | proved |
 | `jtg_checker` | 28,981 | 5,495 | 768.9 | 33.3 | 1,564.2 | 30.1 | 0 | 0 | proved |
 | `jtg_slowpath` | 11,599 | 1,656 | 1,236.7 | 33.5 | 1,554.8 | 14.1 | 0 | 0 | proved |
@@ -184,18 +182,19 @@ without a row yet.
 | `jtg_control` | 22,881 | 2,914 | 1,388.8 | 43.0 | 1,598.8 | 32.7 | 0 | 0 | proved |
 | `jtg_credit` | 7,306 | 880 | 716.5 | 35.2 | 895.1 | 12.1 | 0 | 0 | proved |
 | `jtg_timebase` | 6,032 | 886 | 668.0 | 52.8 | 1,303.3 | 11.8 | 0 | 0 | proved |
-| `jtg_sched_run` | 2,897 | 284 | 701.3 | 38.7 | 869.1 | 16.2 | 0 | 0 | proved |
-| `jtg_sched_commit` | 26,843 | 3,899 | 732.9 | 38.0 | 892.7 | 17.9 | 0 | 0 | proved |
-| `jtg_sched_form` | 24,695 | 5,107 | 194.3 | 29.8 | 617.8 | 21.5 | 0 | 0 | proved |
-| `jtg_sched_profile` | 10,702 | 2,889 | 403.6 | 44.8 | 727.8 | 39.1 | 0 | 0 | proved |
+| `jtg_sched_run` | 2,907 | 286 | 752.6 | 37.9 | 890.5 | 15.4 | 0 | 0 | proved |
+| `jtg_sched_commit` | 26,816 | 3,894 | 549.7 | 37.1 | 805.9 | 18.9 | 0 | 0 | proved |
+| `jtg_sched_form` | 26,769 | 5,383 | 250.6 | 44.2 | 645.3 | 16.4 | 0 | 0 | proved |
+| `jtg_sched_table` | 4,943 | 555 | 142.8 | 65.8 | 624.2 | 15.1 | 0 | 0 | proved |
+| `jtg_sched_profile` | 10,765 | 2,898 | 431.8 | 33.9 | 734.2 | 22.8 | 0 | 0 | proved |
 | `jtg_sched_slip` | 1,534 | 645 | 516.3 | 42.0 | 1,433.4 | 16.2 | 0 | 0 | proved |
-| `jtg_sched_queue` | 2,197 | 270 | 808.1 | 70.0 | 929.2 | 17.7 | 0 | 0 | proved |
-| `jtg_sched_links` | 7,921 | 973 | 588.4 | 102.6 | 821.6 | 26.0 | 0 | 0 | proved |
-| `jtg_sched_order` | 63,590 | 6,942 | 220.9 | 45.6 | 1,068.3 | 34.5 | 0 | 0 | proved |
-| `jtg_sched_select` | 12,393 | 1,470 | 213.4 | 33.8 | 642.9 | 15.8 | 0 | 0 | proved |
-| `jtg_sched_hold` | 3,040 | 346 | 1,462.0 | 88.6 | 1,649.4 | 17.1 | 0 | 0 | proved |
-| `jtg_sched_fields` | 14,634 | 2,122 | 55.8 | 44.7 | 553.4 | 22.0 | 0 | 0 | proved |
-| `jtg_sched_wheel` | 31,663 | 19,961 | 464.1 | 55.5 | 766.8 | 21.0 | 0 | 0 | proved |
+| `jtg_sched_queue` | 2,252 | 271 | 855.5 | 65.4 | 952.6 | 17.5 | 0 | 0 | proved |
+| `jtg_sched_links` | 8,546 | 1,076 | 530.1 | 37.9 | 799.6 | 46.5 | 0 | 0 | proved |
+| `jtg_sched_order` | 80,122 | 8,458 | 615.9 | 49.1 | 1,259.8 | 38.6 | 0 | 0 | proved |
+| `jtg_sched_select` | 12,060 | 1,450 | 308.8 | 62.7 | 682.5 | 15.6 | 0 | 0 | proved |
+| `jtg_sched_hold` | 3,384 | 374 | 1,369.8 | 87.8 | 1,605.7 | 16.3 | 0 | 0 | proved |
+| `jtg_sched_fields` | 13,206 | 1,962 | 170.4 | 30.5 | 610.6 | 24.9 | 0 | 0 | proved |
+| `jtg_sched_wheel` | 31,552 | 19,805 | 492.6 | 48.7 | 784.7 | 25.2 | 0 | 0 | proved |
 
 The random gap logic (`jtg_sched_gap`) has no register of its own and is
 instantiated in the formation, so it is laid out as part of `jtg_sched_form`,
@@ -209,6 +208,10 @@ by synthesis of the top (see the known issues).
 
 ## Measured results
 
+The rows measured by `make test`, `make formal`, `make coverage` and `make
+mutants` come from the CI run on f719619 above, and the clock from `make
+synth` on 730ccdc.
+
 | Target | Result | Measured by |
 |---|---|---|
 | First beat accepted 0 or 1 cycle after its ideal time, with credit and no collision | every accept cycle equal to the model's, zero slip for a flow at gap equal to its cell time | `make test` (`test_top_constant_rate`, `test_top_back_to_back`) |
@@ -219,10 +222,10 @@ by synthesis of the top (see the known issues).
 | A cell lagging its due by more than 2^31 cycles is still ordered and sent correctly | the scheduler's due compares proved exact for any two run cycles less than 2^47 apart, across 2^47 and 2^48 | `make formal` (`jtg_sched_compare`) |
 | The slow path moves records in arrival order to their own bank, loses and duplicates none, and delivers each within its bound | full proof by k-induction at 2 ports and 2 flows a port | `make formal` (`jtg_slowpath`) |
 | Every enabled flow is linked exactly once in the scheduler, none is lost or linked twice, and a due offer with credit is committed | bounded proof to 26 cycles at 4 flows, 2 channels and a 32-slot fine wheel, with flow writes held off until the scan runs | `make formal` (`jtg_sched_list`) |
-| Line and branch coverage at least 90%, every cover point of the test plan hit | 99.8% of lines (2,965 of 2,971), 99.2% of branches (1,091 of 1,100), 23 of 23 cover points | `make coverage` in `.ci/run` on d0ff360, every case of its list |
-| RTL mutants killed by the named test | 29 of 32 killed, 2 proved equivalent (`verifier.01`, `sched.05`), 1 waived as equivalent (`sched.08`), none open | `make mutants` in `.ci/run` on d0ff360, every row |
-| Snapshot copy within 4,096 cycles | about 180 cycles (2 ports, 256 flows) and 250 cycles (default), worst 2,126 at full load on one flow in the unit test | `make test` (`test_top_rx_snapshot`, `test_stats`) |
-| 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | not met: the whole design meets it by the estimate (+6.2 ps) and misses by -169.3 ps by the timing report, in the flow scheduler's select stage (see Synthesis below) | `make synth`, `make synth-unit` on 2cb0947 |
+| Line and branch coverage at least 90%, every cover point of the test plan hit | 99.7% of lines (3,160 of 3,170), 99.1% of branches (1,167 of 1,178), 23 of 23 cover points | `make coverage` in `.ci/run` on f719619, every case of its list |
+| RTL mutants killed by the named test | 29 of 32 killed, 2 proved equivalent (`verifier.01`, `sched.05`), 1 waived as equivalent (`sched.08`), none open | `make mutants` in `.ci/run` on f719619, every row |
+| Snapshot copy within 4,096 cycles | 177 cycles (2 ports, 256 flows) and 249 cycles (default), worst 1,959 at full load on one flow in the unit test | `make test` (`test_top_rx_snapshot`, `test_stats`) |
+| 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | met: +13.3 ps by the timing report and +6.2 ps by the estimate (see Synthesis below) | `make synth` on 730ccdc |
 
 ### Synthesis
 
@@ -238,37 +241,32 @@ budgets of 30 % of the cycle each.
 
 | Unit | Cells | Macros | Area (um2) | Slack, timing report (ps) | Slack, estimate (ps) | Worst path of the timing report | Slack in the whole design, timing report (ps), by `make synth` | Measured by |
 |---|---|---|---|---|---|---|---|---|
-| `jtg_sched` | 313,217 | 126 | 76,599 | -218.8 | 70.2 | `u_form.f2_channel_q` to `u_select.sel_due_o`, 39 levels | -169.3 | `make synth-unit UNIT=jtg_sched` |
-| `jtg_builder` | 9,471 | 0 | 1,461 | 188.9 | 272.4 | `desc_i` to `staged_due_ok_q`, 36 levels | 179.6 | `make synth-unit UNIT=jtg_builder` |
-| `jtg_verifier` | 12,298 | 0 | 1,842 | 505.3 | 149.2 | `in_cell_q` to `crc_q`, 22 levels | 479.9 | `make synth-unit UNIT=jtg_verifier` |
-| `jtg_timebase` | 3,751 | 0 | 691 | 315.3 | 451.8 | `arm_i` to `g_event[0].u_event.low_reached_q`, 22 levels | 387.4 | `make synth-unit UNIT=jtg_timebase` |
-| `jtg_credit` | 23,597 | 0 | 3,024 | 107.9 | 274.6 | `port_idle_i` to `g_port[7].u_port.drain_q`, 29 levels | 522.0 | `make synth-unit UNIT=jtg_credit` |
-| `jtg_control` | 39,960 | 0 | 5,426 | 793.2 | 123.6 | `u_axil.read_addr_q` to `u_axil.rdata_q`, 23 levels | 294.8 | `make synth-unit UNIT=jtg_control` |
-| `jtg_checker` | 9,761 | 14 | 5,049 | 66.7 | 74.0 | `u_slow_queue.head_q` to `u_slow_queue.stored_q`, 41 levels | 186.2 | `make synth-unit UNIT=jtg_checker` |
-| `jtg_slowpath` | 42,036 | 0 | 6,094 | 186.4 | 143.3 | `g_port[3].u_stage.read_pointer_q` to `move_record_q`, 32 levels | 276.9 | `make synth-unit UNIT=jtg_slowpath` |
-| `jtg_stats` | 52,738 | 58 | 24,154 | 102.5 | 8.3 | `rx_event_i` to `u_ports.snap_q[12]`, 29 levels | 305.4 | `make synth-unit UNIT=jtg_stats` |
+| `jtg_sched` | 313,437 | 126 | 76,726 | -94.6 | 37.5 | `u_select.sel_flow_o` to `u_order.eligible_next_o`, 42 levels | 13.3 | `make synth-unit UNIT=jtg_sched` |
+| `jtg_builder` | 9,471 | 0 | 1,461 | 188.9 | 272.4 | `desc_i` to `staged_due_ok_q`, 36 levels | 219.3 | `make synth-unit UNIT=jtg_builder` |
+| `jtg_verifier` | 12,298 | 0 | 1,842 | 505.3 | 149.2 | `in_cell_q` to `crc_q`, 22 levels | 283.6 | `make synth-unit UNIT=jtg_verifier` |
+| `jtg_timebase` | 3,751 | 0 | 691 | 315.3 | 451.8 | `arm_i` to `g_event[0].u_event.low_reached_q`, 22 levels | 254.5 | `make synth-unit UNIT=jtg_timebase` |
+| `jtg_credit` | 23,597 | 0 | 3,024 | 107.9 | 274.6 | `port_idle_i` to `g_port[7].u_port.drain_q`, 29 levels | 512.5 | `make synth-unit UNIT=jtg_credit` |
+| `jtg_control` | 39,960 | 0 | 5,426 | 793.2 | 123.6 | `u_axil.read_addr_q` to `u_axil.rdata_q`, 23 levels | 194.7 | `make synth-unit UNIT=jtg_control` |
+| `jtg_checker` | 9,761 | 14 | 5,049 | 66.7 | 74.0 | `u_slow_queue.head_q` to `u_slow_queue.stored_q`, 41 levels | 83.7 | `make synth-unit UNIT=jtg_checker` |
+| `jtg_slowpath` | 42,036 | 0 | 6,094 | 186.4 | 143.3 | `g_port[3].u_stage.read_pointer_q` to `move_record_q`, 32 levels | 477.2 | `make synth-unit UNIT=jtg_slowpath` |
+| `jtg_stats` | 52,738 | 58 | 24,154 | 102.5 | 8.3 | `rx_event_i` to `u_ports.snap_q[12]`, 29 levels | 175.5 | `make synth-unit UNIT=jtg_stats` |
 
-Every row and the whole design's figures below come from the RTL of 2cb0947.
-The RTL of 2ba79a8 differs from it only in the declared width of the due
-compares' carry function arguments, whose top bit was unused, and `make
-synth-unit` of the formation, its arrays, the link store, the order stage, the
-wheel and the statistics on it gave the same figures. The current RTL (1cf7254)
-differs from 2ba79a8 only in an unused package function removed and a size
-test written through its helper, and was not synthesized again.
-The scheduler's miss in the timing report of its unit and of the whole design
-is the select stage's path from the channel of a placed or held cell to the
-selection (see the known issues). The whole design is measured by `make synth`, which writes the worst path ending
-in each unit to `build/synth/summary.txt` and `build/synth/timing_units.rpt`,
-and the worst 20,000 failing endpoints to `build/synth/failing.rpt`.
+Every row and the whole design's figures below come from the RTL of 730ccdc.
+The scheduler alone misses by the timing report on the path from the
+registered selection to the order stage's eligibility of the successor, which
+meets in the whole design (see the known issues). The whole design is measured
+by `make synth`, which writes the worst path ending in each unit to
+`build/synth/summary.txt` and `build/synth/timing_units.rpt`, and the worst
+20,000 failing endpoints to `build/synth/failing.rpt`.
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Cells | 3,259,662, of which 541,738 flip-flops | `make synth` |
+| Cells | 3,265,178, of which 544,802 flip-flops | `make synth` |
 | Macros | 1,584 | `make synth` |
-| Area | 887,525 um2 | `make synth` |
-| Worst slack, timing report | -169.3 ps, a holding entry's channel (`u_hold.channel_q`) to the selected due (`u_select.sel_due_o`), 44 levels | `make synth` |
+| Area | 888,835 um2 | `make synth` |
+| Worst slack, timing report | +13.3 ps, the formation's ideal time (`u_form.f2_ideal_q`) to the ideal RAM's collision register (`u_form.ideal_collided_data_q`), 31 levels | `make synth` |
 | Worst slack, estimate | +6.2 ps, a statistics pipeline register (`u_flow.s2_hit1_q`) to the next stage (`u_flow.s3_result_q`) | `make synth` |
-| Failing endpoints of the timing report | 217, all in the schedulers: 193 in the select stage (worst -169.3 ps), 4 in the order stage (-108.7 ps) and 20 in the formation (-10.7 ps) | `make synth` |
+| Failing endpoints of the timing report | none | `make synth` |
 
 ### Netlist simulation
 
@@ -276,8 +274,8 @@ The synthesis netlist of the whole top at the smallest configuration runs the
 top-level test `BackToBack64` in the simulator in four states from X, with the
 PDK's cell models (`make netlist-test`). Every top-level test checks in a
 four-state run that the control outputs (every valid, ready and `irq_o`) are
-known from reset on. On the RTL of d0ff360 the netlist (531,228 cells)
-passes, control outputs included, in a simulation of 32 minutes.
+known from reset on. On the RTL of 730ccdc the netlist (559,636 cells)
+passes, control outputs included, in a simulation of 36 minutes.
 
 ## Known issues
 
