@@ -55,6 +55,24 @@ class StartWriteTest(JtgTest):
         self.entries[flow] = config
         return self.writes[-1]
 
+    async def set_entries(self, wanted):
+        """Disables every enabled flow of an earlier run outside wanted, then writes wanted in its order."""
+        for flow, config in sorted(self.entries.items()):
+            if flow not in wanted and config.enable:
+                await self.timed_write(flow, FlowConfig(enable=False, tag=flow, channel=flow % 8))
+        for flow, config in wanted.items():
+            await self.timed_write(flow, config)
+
+    async def start_at(self, fire):
+        """Arms the start to fire in cycle fire; returns the cycle it fires in and the run's n0."""
+        time = self.env.timebase.time(fire)
+        await self.regs.write64("START_TIME_LO", time)
+        bvalid = await self.regs.control("ARM_START")
+        fired = self.env.timebase.fire_cycle(bvalid, time)
+        self.scoreboard.expect(fired == fire, f"start fires in cycle {fired}, wanted in {fire}")
+        self.model.schedule_start(fired)
+        return fired, fired + self.env.flows_per_port + 16
+
     # entries of a write's target before and after it
     def before(self, kind, flow, band):
         if kind == "enable":
@@ -85,20 +103,9 @@ class StartWriteTest(JtgTest):
             targets.append((kind, delta, flow, issue, 120 + BAND * number))
 
         # the targets as each write expects them, every other flow of an earlier run disabled
-        wanted = {flow: self.before(kind, flow, band) for kind, _, flow, _, band in targets}
-        for flow, config in sorted(self.entries.items()):
-            if flow not in wanted and config.enable:
-                await self.timed_write(flow, FlowConfig(enable=False, tag=flow, channel=flow % 8))
-        for flow, config in wanted.items():
-            await self.timed_write(flow, config)
+        await self.set_entries({flow: self.before(kind, flow, band) for kind, _, flow, _, band in targets})
 
-        time = self.env.timebase.time(fire)
-        await self.regs.write64("START_TIME_LO", time)
-        bvalid = await self.regs.control("ARM_START")
-        fired = self.env.timebase.fire_cycle(bvalid, time)
-        self.scoreboard.expect(fired == fire, f"start fires in cycle {fired}, wanted in {fire}")
-        self.model.schedule_start(fired)
-        n0 = fired + side + 16
+        fired, n0 = await self.start_at(fire)
         for kind, _, flow, issue, band in targets:
             write = await self.timed_write(flow, self.after(kind, flow, band), at=issue)
             write.update(kind=kind, fire=fired)
@@ -196,19 +203,10 @@ class EnableDueBeforeZero(StartWriteTest):
         await self.prepare()
         side = self.env.flows_per_port
         flow = side - 8
-        for other, config in sorted(self.entries.items()):
-            if other != flow and config.enable:
-                await self.timed_write(other, FlowConfig(enable=False, tag=other, channel=other % 8))
-        await self.timed_write(flow, FlowConfig(enable=False, tag=flow, channel=flow % 8))
+        await self.set_entries({flow: FlowConfig(enable=False, tag=flow, channel=flow % 8)})
 
         fire = self.cycle + START_AHEAD
-        time = self.env.timebase.time(fire)
-        await self.regs.write64("START_TIME_LO", time)
-        bvalid = await self.regs.control("ARM_START")
-        fired = self.env.timebase.fire_cycle(bvalid, time)
-        self.scoreboard.expect(fired == fire, f"start fires in cycle {fired}, wanted in {fire}")
-        self.model.schedule_start(fired)
-        n0 = fired + side + 16
+        fired, n0 = await self.start_at(fire)
         entry = FlowConfig(enable=True, tag=flow, channel=flow % 8, start_offset=10, initial_seq=700)
         write = await self.timed_write(flow, entry, at=n0 - 15 - self.command_lead())
         write.update(kind="enable", fire=fired)
@@ -258,13 +256,7 @@ class WritesWaitForPlacements(StartWriteTest):
             await self.timed_write(victim, FlowConfig(enable=True, tag=victim, channel=4, start_offset=due))
 
         fire = self.cycle + START_AHEAD
-        time = self.env.timebase.time(fire)
-        await self.regs.write64("START_TIME_LO", time)
-        bvalid = await self.regs.control("ARM_START")
-        fired = self.env.timebase.fire_cycle(bvalid, time)
-        board.expect(fired == fire, f"start fires in cycle {fired}, wanted in {fire}")
-        self.model.schedule_start(fired)
-        n0 = fired + side + 16
+        fired, n0 = await self.start_at(fire)
 
         # the first enable falls among the block's placements, the second while the first is pending
         middle = fired + 4 + self.BLOCK.start + len(self.BLOCK) // 2
@@ -389,19 +381,9 @@ class EnablesTieWithStartPlacements(StartWriteTest):
                                 members=members))
 
         # the group as the start finds it, every other flow of an earlier run disabled
-        for flow, config in sorted(self.entries.items()):
-            if flow not in group and config.enable:
-                await self.timed_write(flow, FlowConfig(enable=False, tag=flow, channel=flow % 8))
-        for flow, config in sorted(group.items()):
-            await self.timed_write(flow, config)
+        await self.set_entries(dict(sorted(group.items())))
 
-        time = self.env.timebase.time(fire)
-        await self.regs.write64("START_TIME_LO", time)
-        bvalid = await self.regs.control("ARM_START")
-        fired = self.env.timebase.fire_cycle(bvalid, time)
-        board.expect(fired == fire, f"start fires in cycle {fired}, wanted in {fire}")
-        self.model.schedule_start(fired)
-        n0 = fired + side + 16
+        fired, n0 = await self.start_at(fire)
 
         # a flow passed over disabled counts its start offset from the write's run cycle, and a
         # follower waits out the pending enable and the placements in -13 and -12
