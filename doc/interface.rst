@@ -92,7 +92,7 @@ Vectors indexed by port are packed, with port 0 in the least significant slice.
    * - ``s_axil_araddr_i``
      - in
      - 16
-     - read address
+     - read address (byte address, bits 1:0 ignored)
    * - ``s_axil_arprot_i``
      - in
      - 3
@@ -311,7 +311,9 @@ event replaces its time. ``STATUS`` shows the armed bits.
        (``APPLY_BUSY``). A shadow write that falls in cycle ``n`` or in the
        refill, or is issued during the refill, is performed in the new shadow
        table after the refill, so it is kept for the next apply and never
-       reaches the new active table.
+       reaches the new active table. An apply that fires while ``APPLY_BUSY``
+       is set acts as any apply, and ``APPLY_BUSY`` then lasts until 64 cycles
+       after it.
    * - snapshot
      - See Snapshot.
 
@@ -390,9 +392,11 @@ Every channel of a port has two queues, the wheel queue and the late queue.
 * At run start every enabled flow is placed, in flow order, with its first cell
   in the wheel queue.
 * When cell ``k`` is chosen in cycle ``c_k``, cell ``k + 1`` is formed in cycle
-  ``c_k + 1`` and placed in cycle ``c_k + PlacementDelay``. It joins the wheel queue
-  if ``D_{k+1} >= c_k + PlacementDelay + PlacementThreshold``, and the holding set
-  of its channel otherwise.
+  ``c_k + 1`` and placed in cycle ``c_k + PlacementDelay``.
+* Every placement but those of the run start (after a choice, after a drop and of
+  an enabled first cell) puts the cell in the wheel queue if its due cycle is at
+  least its placement cycle plus ``PlacementThreshold``, and in the holding set of
+  its channel otherwise.
 * The wheel queue is ordered by due cycle and then by placement order.
 * In every cycle, of the cells in a channel's holding set whose due cycle is at
   most ``c + ChoiceLead``, the one with the smallest due cycle (then the earliest
@@ -499,8 +503,10 @@ counts consecutive starving cycles and is cleared by any cycle that is not. When
 timer reaches a nonzero ``STARVE_TIMEOUT``, ``ERR.CREDIT_STARVED`` is set, once per
 episode. The timer holds in cycle ``c + 1`` the count of the starving cycles up to
 cycle ``c``. With ``e`` the cycle in which an episode has starved for ``STARVE_TIMEOUT``
-consecutive cycles, ``ERR`` reads the bit from cycle ``e + 2`` and ``irq_o``, with the bit
-unmasked, is high from cycle ``e + 3``.
+consecutive cycles, ``ERR`` holds the bit from cycle ``e + 2``, so a read accepted from
+cycle ``e + 1`` returns it, and ``irq_o``, with the bit unmasked, is high from cycle
+``e + 3``. The load of a resynchronization ends an episode. Whether a channel
+starves while a stopped run flushes is free.
 
 Writing 1 to ``RESYNC`` of a port quiesces it. With ``BVALID`` first asserted in
 cycle ``b``, no cell is chosen on that port from cycle ``b + 1``. Phase ``STOP`` lasts
@@ -632,11 +638,13 @@ Every classified cell updates its flow:
 
 Each bank has a 64-bin histogram of the valid latencies of its own flows. The bin
 is ``(latency - HIST_BASE) >> HIST_SHIFT`` clamped to 0 to 63, with latencies below
-the base in bin 0. Bins are 32-bit saturating counters.
+the base in bin 0. Bins are 32-bit saturating counters. A bank's histogram uses
+``HIST_BASE`` and ``HIST_SHIFT`` of the port with the bank's number.
 
 Port counters are 64 bits. Transmit counters count accepted first beats. Header,
 framing, CRC, stale, misdelivered and received-cell counters count at the arrival
-port. Class, overrun and late-merge counters count at the bank.
+port. ``RX_CELLS`` counts every cell that reaches the receiver, header and framing
+errors included. Class, overrun and late-merge counters count at the bank.
 
 .. list-table::
    :header-rows: 1
@@ -687,9 +695,12 @@ Byte addresses, 32-bit registers. Reads and writes of any other address, includi
 the per-port blocks of ports at or above ``NUM_PORTS``, return ``SLVERR`` and have
 no effect. ``wstrb`` is ignored (every write is a full word). One read and one write
 can be outstanding. A write is accepted in the cycle of the later of its address
-and data transfers, and a read in the cycle of its address transfer. A read and a
+and data transfers, and a read in the cycle of its address transfer. A read returns
+``STATUS``, ``TIME_LO`` and ``RUN_CYCLE_LO`` as they stand in the cycle in which it is
+accepted, and every other register as it stands in the next cycle. A read and a
 write accepted in the same cycle to the same register return the value before the
-write.
+write. A write to a read-only register completes with ``OKAY`` and changes nothing.
+Bits outside a register's listed fields read 0 and ignore writes.
 
 .. list-table::
    :header-rows: 1
@@ -859,6 +870,10 @@ write.
      - 0
      - 23:0 starvation timeout in cycles, 0 disables
 
+The cycle from which a write to ``RX_CORR``, ``HIST_BASE``, ``HIST_SHIFT``,
+``DRAIN_TIME`` or ``STARVE_TIMEOUT`` applies is free, so software writes them while
+no cell or resynchronization uses them.
+
 .. list-table:: ``ERR`` bits
    :header-rows: 1
 
@@ -889,7 +904,8 @@ write.
        statistics clear
    * - 7 to 10
      - ``HEADER``, ``FRAMING``, ``CRC``, ``STALE``
-     - the matching receive error at any port
+     - the matching receive error at any port, at most 160 cycles after the
+       cell's last beat
 
 A bit that is set and written with 1 in the same cycle stays set. ``irq_o`` is the
 registered OR of ``ERR & ERR_MASK``. An ``ERR`` or ``ERR_MASK`` write whose ``BVALID``
@@ -902,12 +918,15 @@ Software writes ``TBL_INDEX`` and, for a write, the data words, then writes
 ``TBL_CMD``. ``TBL_CMD.busy`` reads 1 until the owning unit has performed the
 operation. A transmit flow write is performed in the cycle ``w`` given under the
 emission rule. Every other operation is performed at most 256 cycles after the
-``TBL_CMD`` write, except that a transmit flow read issued while the run start
-places flows can wait until 256 cycles after cycle ``n + FLOWS_PER_PORT + 4``.
+``TBL_CMD`` write, except that a transmit flow read or a profile read issued while the
+run start places flows can wait until 256 cycles after cycle
+``n + FLOWS_PER_PORT + 4``.
 A read leaves the entry in ``TBL_DATA``. The operation captures index and data
 when it starts, so later writes to those registers do not affect it. A command written while busy, an unknown table or an index out of
 range sets ``TBL_CMD.error`` and ``ERR.TABLE`` and does nothing. ``TBL_CMD.error``
-stays set until the next accepted command. A write to a read-only table (codes 4
+stays set until the next accepted command. After a refused command the table and
+write fields of ``TBL_CMD`` show that command, except after a command written while
+busy, which leaves those of the running command. A write to a read-only table (codes 4
 to 10) or to an active profile entry (index 64 to 127) completes without error
 and changes nothing. Words not listed read 0.
 
@@ -923,11 +942,12 @@ and changes nothing. Words not listed read 0.
      - transmit flow
      - W0: 0 enable, 3:1 channel, 9:4 profile, 31:16 tag. W1 initial sequence.
        W2 17:0 start offset in cycles. W3 xorshift seed. Read only: W4 next
-       sequence, W5 0 linked
+       sequence, W5 0 linked. W4 and W5 are defined only while no run is active
    * - profile
      - 2
      - 0 to 63 shadow, 64 to 127 active (read only)
-     - W0: 2:0 kind, 24:16 length. W1, W2 7:0 ``A``. W3, W4 7:0 ``B``. W5, W6 7:0
+     - W0: 2:0 kind, 24:16 length (reads back as written, clamped when a cell
+       is formed). W1, W2 7:0 ``A``. W3, W4 7:0 ``B``. W5, W6 7:0
        ``STEP``. W7 15:0 ``N``
    * - receive flow
      - 3
@@ -977,7 +997,11 @@ cycle, ahead of a choice of that flow in the same cycle, as stated under the
 emission rule. A receive flow write or a live statistics read is performed in a
 free slot of its bank, so a cell of that flow is either wholly before or wholly
 after it. ``CONTROL`` bit 4 clears every live counter, bin and port counter bank by
-bank in free slots (``CLEAR_BUSY``). A cell counted before a flow is cleared is lost
+bank in free slots (``CLEAR_BUSY``). A clear sets every counter to its value after
+the initialization sweep (the latency minimum to 2^40 - 1) and leaves the slip
+table. A clear while ``CLEAR_BUSY`` is set starts again from the first flow.
+``CLEAR_BUSY`` lasts at least ``FLOWS_PER_PORT`` and at most
+``16 * FLOWS_PER_PORT + 6`` cycles. A cell counted before a flow is cleared is lost
 from the counters, one counted after it stays. The clear starts in the cycle in
 which ``BVALID`` of its write is first asserted. If ``SNAP_BUSY`` is set in that
 cycle, including the cycle in which a snapshot fires, the clear is refused. It
