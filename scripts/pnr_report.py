@@ -13,7 +13,7 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-CHECKS = ("setup", "hold")
+CHECKS = ("setup", "hold", "recovery", "removal")
 
 
 class ReportError(Exception):
@@ -139,7 +139,8 @@ def main(argv):
     if misses:
         print(f"{design}: MISSED: {', '.join(misses)}")
         return 1
-    print(f"{design}: met (every net routed, no DRC violation, no negative slack at WC and BC)")
+    print(f"{design}: met (every net routed, no DRC violation, no negative setup, hold, "
+          "recovery or removal slack at WC and BC)")
     return 0
 
 

@@ -1,4 +1,5 @@
-# worst setup and hold path of each corner, the area and the unrouted nets
+# worst setup, hold, recovery and removal path of each corner, the area and
+# the unrouted nets
 set figures $::env(REPORTS_DIR)/6_figures.rpt
 set handle [open $figures w]
 close $handle
@@ -9,14 +10,19 @@ proc figures_section {name} {
   close $handle
 }
 
+# The timer puts the recovery and removal checks of the asynchronous clears
+# in a path group of their own, apart from the groups of the clocks, so each
+# check is reported from its own groups.
+set clock_groups [lmap clock [all_clocks] {get_name $clock}]
 foreach corner $::env(CORNERS) {
-  foreach {check delay} {setup max hold min} {
+  foreach {check delay groups} [list setup max $clock_groups hold min $clock_groups \
+                                   recovery max asynchronous removal min asynchronous] {
     figures_section "$corner $check"
-    report_checks -path_delay $delay -corner $corner -group_path_count 1 \
-      -format full_clock_expanded -digits 2 >> $figures
+    report_checks -path_delay $delay -corner $corner -path_group $groups \
+      -group_path_count 1 -format full_clock_expanded -digits 2 >> $figures
     figures_section "$corner $check endpoints"
-    report_checks -path_delay $delay -corner $corner -group_path_count 10 \
-      -format end -digits 2 >> $figures
+    report_checks -path_delay $delay -corner $corner -path_group $groups \
+      -group_path_count 10 -format end -digits 2 >> $figures
   }
 }
 

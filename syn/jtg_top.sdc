@@ -21,9 +21,12 @@ set_output_delay -clock clk_i -min [expr {-$io_min}] [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 2.0 [all_outputs]
 
-# rst_ni is asynchronous: it only reaches the reset synchronizer and the
-# asynchronous clears, and its release is timed by the synchronizer, not by
-# this clock, so no path from the port is timed. On a unit laid out alone,
-# rst_ni is the synchronizer's output, whose release to the clears of that
-# unit is then timed only in synthesis of the top.
-set_false_path -from [get_ports rst_ni]
+# The top's rst_ni is asynchronous and reaches only the two registers of the
+# reset synchronizer, which resolve its release, so only that path is cut.
+# A unit laid out alone takes rst_ni from the synchronizer's output register
+# on clk_i, so there it keeps the input delays above and the recovery and
+# removal of its asynchronous clears are timed at every corner.
+set reset_sync [get_cells -quiet -hierarchical u_reset_sync*]
+if {[llength $reset_sync] > 0} {
+  set_false_path -from [get_ports rst_ni] -to $reset_sync
+}

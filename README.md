@@ -147,7 +147,10 @@ The layout is the stock OpenROAD flow scripts under the router, on the
 synthesis netlist, with ASAP7 and its register-file macros (`fakeregfile`),
 at 384 MHz, timed at the slow (WC) and fast (BC) corners. Its settings are
 `syn/config.mk` and its constraints `syn/jtg_top.sdc`, which gives every port
-a minimum and a maximum input or output delay.
+a minimum and a maximum input or output delay. The only exception is the
+top's `rst_ni`, whose path into the reset synchronizer is not timed. A unit's
+`rst_ni` comes from the synchronizer's output register, so it keeps the port
+delays and the recovery and removal of its asynchronous clears are timed.
 
 The block is far larger than the 40,000 cells that one layout takes. Even the
 smallest configuration (`NUM_PORTS` 2, `FLOWS_PER_PORT` 64, `WINDOW` 32)
@@ -156,7 +159,8 @@ unit by unit at that configuration, from the same settings and constraints,
 and each unit's ports get the same budget as the top's ports. The scheduler
 is laid out by its parts, and its own module holds only their instances.
 `make pnr` fails unless every net is routed, the router leaves no DRC
-violation and no setup or hold slack is negative at either corner.
+violation and no setup, hold, recovery or removal slack is negative at either
+corner.
 `scripts/pnr_report.py` reads the figures from the flow's reports.
 
 Six units have settings of their own, whose reasons are given in the design
