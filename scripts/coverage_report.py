@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Line, branch and cover-property coverage of rtl/ from coverage.dat files.
 
-Exits 1 only when the coverage cannot be measured. A figure below the target
-is printed as a miss.
+Exits 1 when the coverage cannot be measured, when a figure is below the
+target, when a cover point of the test plan is missing from the data or never
+hit, or when an exclusion rule matches no line that carries a coverage point.
 """
 
 import argparse
@@ -16,39 +17,45 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TARGET = 90.0
-
-# corner cases and rules, with their cover points and the tests that check them
-PLAN = [
-    ("Sequence wrap inside the window",
-     ["cov_wrap_in_order", "cov_wrap_reordered"], ["test_top_classes", "test_checker"]),
-    ("Duplicate of a cell already declared lost",
-     ["cov_beyond"], ["test_top_classes", "test_checker"]),
-    ("Misdelivered cell between back-to-back cells of one flow",
-     ["cov_misdelivered_among_own"], ["test_top_classes", "test_top_rx_misdelivery"]),
-    ("Snapshot between a flow's read and write",
-     ["rtl/stats/jtg_stats_flow.sv:/copy/"], ["test_top_snapshot", "test_top_rx_snapshot"]),
-    ("A port's flows due in one slot without credit",
-     ["cov_offer_without_credit"], ["test_top_credits"]),
-    ("Reordered and duplicate classes",
-     ["cov_reordered", "cov_duplicate"], ["test_top_classes", "test_top_rx_corners"]),
-    ("Late merge beyond the misdelivery limit",
-     ["cov_late_merge"], ["test_top_rx_misdelivery"]),
-    ("Misdelivery queue overrun",
-     ["cov_slow_overrun"], ["test_top_rx_misdelivery"]),
-    ("Credit overflow", ["cov_credit_overflow"], ["test_top_credits", "test_credit"]),
-    ("Starvation timeout", ["cov_credit_starved"], ["test_top_credits", "test_credit"]),
-    ("Resynchronization drain", ["cov_resync_drain"], ["test_top_profiles", "test_credit"]),
-    ("Return discarded in the load cycle", ["cov_return_in_load"], ["test_credit"]),
-    ("Snapshot done and refused",
-     ["cov_snap_done", "cov_snap_refused"], ["test_top_snapshot", "test_top_rx_snapshot"]),
-    ("Bad table command", ["cov_table_error"], ["test_top_registers", "test_control"]),
-    ("Stale epoch", ["cov_stale"], ["test_top_latency", "test_top_rx_corners"]),
-    ("ERR bit set and cleared in one cycle", ["cov_set_and_clear"], []),
-]
+PLAN_SECTION = "Cover points"
 
 
 class DataError(Exception):
     pass
+
+
+# test plan
+
+def read_plan(path):
+    """(case, cover points, tests) of each row of the plan's cover point table."""
+    text = path.read_text().splitlines()
+    for number in range(len(text) - 1):
+        if text[number].strip() == PLAN_SECTION and re.fullmatch(r"-{3,}", text[number + 1].strip()):
+            break
+    else:
+        raise DataError(f"{path}: no section '{PLAN_SECTION}'")
+    rows, cells = [], None
+    for line in text[number + 2:]:
+        if re.fullmatch(r"[-=~^]{3,}", line.strip()):
+            break
+        if line.startswith("   * - "):
+            cells = [line[7:].strip()]
+            rows.append(cells)
+        elif line.startswith("     - ") and cells is not None:
+            cells.append(line[7:].strip())
+        elif line.startswith("       ") and cells:
+            cells[-1] += " " + line.strip()
+    plan = []
+    for cells in rows[1:]:
+        if len(cells) != 3:
+            raise DataError(f"{path}: row {cells[0]!r} of '{PLAN_SECTION}' wants three cells")
+        points = re.findall(r"``(\w+)``", cells[1])
+        if not points:
+            raise DataError(f"{path}: row {cells[0]!r} of '{PLAN_SECTION}' names no cover point")
+        plan.append((cells[0].replace("``", ""), points, re.findall(r"``(test_\w+)``", cells[2])))
+    if not plan:
+        raise DataError(f"{path}: section '{PLAN_SECTION}' holds no table rows")
+    return plan
 
 
 # data
@@ -143,7 +150,7 @@ def read_exclusions(path):
         else:
             raise DataError(f"{path}:{number}: bad selector {selector!r}")
         rules.append(dict(where=f"{path.name}:{number}", files=pattern, matcher=matcher,
-                          reason=reason, used=0))
+                          reason=reason, used=0, points=0))
     return rules
 
 
@@ -160,7 +167,7 @@ def block_lines(source, first, last):
     return lines
 
 
-def excluded_lines(rules, name, source):
+def excluded_lines(rules, name, source, pointed):
     lines = set()
     for rule in rules:
         if not fnmatch.fnmatch(name, rule["files"]):
@@ -172,6 +179,7 @@ def excluded_lines(rules, name, source):
         else:
             hit = [n for n, text in enumerate(source, 1) if rule["matcher"].search(text)]
         rule["used"] += len(hit)
+        rule["points"] += len(pointed.intersection(hit))
         lines.update(hit)
     return lines
 
@@ -202,7 +210,8 @@ def summarize(points, rules, source_root):
         if not source:
             raise DataError(f"the source {source_root / name} of the coverage data is missing")
         entry["source"] = source
-        skip = excluded_lines(rules, name, source)
+        pointed = set(entry["lines"]) | {branch[0] for branch in entry["branches"]}
+        skip = excluded_lines(rules, name, source, pointed)
         entry["excluded"] = skip
         entry["lines"] = {n: c for n, c in entry["lines"].items() if n not in skip}
         entry["branches"] = {b: c for b, c in entry["branches"].items() if b[0] not in skip}
@@ -237,14 +246,9 @@ def source_lines(source_root, name):
     return path.read_text(errors="replace").splitlines() if path.is_file() else []
 
 
-def cover_hits(users, ref, source_root):
-    if ref.startswith("rtl/"):
-        name, _, pattern = ref.partition(":")
-        text = source_lines(source_root, name)
-        found = [count for (file, line, comment), count in users.items()
-                 if file == name and 0 < line <= len(text) and re.search(pattern.strip("/"), text[line - 1])]
-    else:
-        found = [count for (file, line, comment), count in users.items() if comment == ref]
+def cover_hits(users, name):
+    """Hits of the cover property NAME summed over its instances, None if not built."""
+    found = [count for (file, line, comment), count in users.items() if comment == name]
     return sum(found) if found else None
 
 
@@ -280,6 +284,8 @@ def main():
     parser.add_argument("--source-root", type=Path, default=ROOT,
                         help="folder holding the rtl/ that was built")
     parser.add_argument("--exclusions", type=Path, default=ROOT / "dv/coverage_exclusions.txt")
+    parser.add_argument("--plan", type=Path, default=ROOT / "doc/testplan.rst",
+                        help="test plan whose cover point table is checked")
     parser.add_argument("--junit", type=Path, help="results of the coverage run")
     parser.add_argument("--uncovered", type=Path, help="write every uncovered line and branch here")
     args = parser.parse_args()
@@ -291,6 +297,7 @@ def main():
             data += sorted(item.rglob("coverage.dat")) if item.is_dir() else [item]
         if not data:
             raise DataError("no coverage.dat found")
+        plan = read_plan(args.plan)
         rules = read_exclusions(args.exclusions) if args.exclusions.is_file() else []
         points = read_points(data, [source_root, ROOT])
         files, users = summarize(points, rules, source_root)
@@ -299,6 +306,7 @@ def main():
     except (DataError, OSError, ValueError) as exc:
         print(f"coverage: cannot measure: {exc}", file=sys.stderr)
         return 1
+    misses = []
 
     # per file and per unit
     rows = [(name, figures(files[name])) for name in sorted(files)]
@@ -318,37 +326,48 @@ def main():
     print(f"exclusions: {len(rules)} rules, {excluded} lines")
     for rule in rules:
         if not rule["used"]:
-            print(f"exclusions: {rule['where']}: matches no line of {rule['files']}")
+            misses.append(f"exclusion {rule['where']} matches no line of {rule['files']} "
+                          "in the coverage data")
+        elif not rule["points"]:
+            misses.append(f"exclusion {rule['where']} matches {rule['used']} lines of "
+                          f"{rule['files']}, none with a coverage point")
 
     # test plan
     print()
     outcomes = test_outcomes(args.junit)
-    print(f"{'test plan item':<58} {'cover hits':>12}  tests")
-    for item, refs, tests in PLAN:
-        hits = [cover_hits(users, ref, source_root) for ref in refs]
+    width = max(len(item) for item, _, _ in plan)
+    print(f"{'test plan item':<{width}} {'cover hits':>12}  tests")
+    for item, refs, tests in plan:
+        hits = [cover_hits(users, ref) for ref in refs]
         shown = "/".join("-" if h is None else str(h) for h in hits)
         passed = []
         for test in tests:
             runs = outcomes.get(test)
             if runs:
                 passed.append(f"{test} {'passed' if all(runs) else 'FAILED'}")
-        print(f"{item:<58} {shown:>12}  {', '.join(passed) or '-'}")
+        print(f"{item:<{width}} {shown:>12}  {', '.join(passed) or '-'}")
+        for ref, hit in zip(refs, hits):
+            if hit is None:
+                misses.append(f"cover point {ref} ({item}) is not in the coverage data")
+            elif not hit:
+                misses.append(f"cover point {ref} ({item}) was never hit")
     built = len(users)
+    planned = sum(len(refs) for _, refs, _ in plan)
     print(f"cover properties: {sum(1 for c in users.values() if c)} of {built} hit"
-          + ("" if built else " (none built)"))
+          + ("" if built else " (none built)") + f", {planned} in the test plan")
 
     if args.uncovered:
         write_uncovered(args.uncovered, files)
 
     line_pct = percent(total[0], total[1])
     branch_pct = percent(total[2], total[3])
-    missed = 0
     for label, value in (("lines", line_pct), ("branches", branch_pct)):
         if value < TARGET:
-            print(f"coverage: miss: {label} {value:.1f}% below the {TARGET:.0f}% target")
-            missed += 1
+            misses.append(f"{label} {value:.1f}% below the {TARGET:.0f}% target")
     print(f"coverage: lines {line_pct:.1f}%, branches {branch_pct:.1f}% (target {TARGET:.0f}%)")
-    return 1 if missed else 0
+    for miss in misses:
+        print(f"coverage: miss: {miss}")
+    return 1 if misses else 0
 
 
 if __name__ == "__main__":
