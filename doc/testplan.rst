@@ -800,7 +800,7 @@ and the control unit, and the statistics flow unit holds its own. ``make
 coverage`` fails unless every cover point of the table below is in the
 coverage data and hit at least once, and unless every exclusion rule of the
 line and branch figures matches a line that carries a coverage point. The
-tests named are those expected to hit the points.
+tests named are those that hit the points in the coverage run.
 
 .. list-table::
    :header-rows: 1
@@ -810,44 +810,48 @@ tests named are those expected to hit the points.
      - Tests
    * - Sequence wrap inside the window
      - ``cov_wrap_in_order``, ``cov_wrap_reordered``
-     - ``test_top_classes``, ``test_checker``
+     - ``test_top_rx_corners``, ``test_top_rx_classes``,
+       ``test_top_classes``
    * - A duplicate of a cell already declared lost
      - ``cov_beyond``
-     - ``test_top_classes``, ``test_checker``
+     - ``test_top_classes``, ``test_top_rx_corners``
    * - A misdelivered cell between back-to-back cells of one flow
      - ``cov_misdelivered_among_own``
      - ``test_top_classes``, ``test_top_rx_misdelivery``
    * - A snapshot falling between a flow's read and write
      - ``CopyAfterForward``
-     - ``test_top_snapshot``, ``test_top_rx_snapshot``
+     - ``test_top_snapshot``, ``test_top_rx_snapshot``,
+       ``test_stats``
    * - Statistics updates forwarded from one to four updates ahead
      - ``ForwardOneAhead``, ``ForwardTwoAhead``, ``ForwardThreeAhead``,
        ``ForwardFourAhead``
      - ``test_stats``
    * - A whole port's flows due in one slot while their channel has no credit
      - ``cov_offer_without_credit``
-     - ``test_top_credits``
+     - ``test_top_credits``, ``test_credit``
    * - Reordered and duplicate classes
      - ``cov_reordered``, ``cov_duplicate``
      - ``test_top_classes``, ``test_top_rx_corners``
    * - A late merge beyond the misdelivery limit
      - ``cov_late_merge``
-     - ``test_top_rx_misdelivery``
+     - ``test_top_rx_late_merge``
    * - Misdelivery queue overrun
      - ``cov_slow_overrun``
-     - ``test_top_rx_misdelivery``
+     - ``test_top_rx_overload``, ``test_top_rx_late_merge``,
+       ``test_top_rx_beyond_limit``
    * - Credit overflow
      - ``cov_credit_overflow``
-     - ``test_top_credits``, ``test_credit``
+     - ``test_top_credits``, ``test_control``
    * - Starvation timeout
      - ``cov_credit_starved``
-     - ``test_top_credits``, ``test_credit``
+     - ``test_top_credits``, ``test_top_starvation``
    * - Resynchronization drain
      - ``cov_resync_drain``
-     - ``test_top_profiles``, ``test_credit``
+     - ``test_top_profiles``, ``test_top_credit_recovery``,
+       ``test_credit``
    * - A credit return discarded in the load cycle
      - ``cov_return_in_load``
-     - ``test_credit``
+     - ``test_credit``, ``test_top_credit_recovery``
    * - Snapshot done and refused
      - ``cov_snap_done``, ``cov_snap_refused``
      - ``test_top_snapshot``, ``test_top_rx_snapshot``
@@ -856,7 +860,7 @@ tests named are those expected to hit the points.
      - ``test_top_registers``, ``test_control``
    * - A stale epoch
      - ``cov_stale``
-     - ``test_top_latency``, ``test_top_rx_corners``
+     - ``test_top_latency``, ``test_top_time_steps``
    * - An ``ERR`` bit set and cleared in one cycle
      - ``cov_set_and_clear``
      - ``test_control``
