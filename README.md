@@ -108,7 +108,10 @@ test module lists its long sets in `LONG_SETS`, never its first set, so every
 module keeps a case in CI. The long sets are the 512-flow sets of `test_sched`
 and `test_sched_long`. `make coverage` runs the first set of each test module
 on Verilator, in builds that carry the same assertions as those of `make
-test`.
+test`. It fails unless lines and branches each reach 90 %, every cover point
+of the test plan (Jasmine-TG test plan, section Cover points) is in the data
+and hit, and every rule of `dv/coverage_exclusions.txt` matches a line that
+carries a coverage point.
 
 The CI run gives the simulator every set except the long ones, runs `make
 coverage` once, and takes the simulator's results as the baseline of the
@@ -226,7 +229,7 @@ synth` on 730ccdc.
 | A cell lagging its due by more than 2^31 cycles is still ordered and sent correctly | the scheduler's due compares proved exact for any two run cycles less than 2^47 apart, across 2^47 and 2^48 | `make formal` (`jtg_sched_compare`) |
 | The slow path moves records in arrival order to their own bank, loses and duplicates none, and delivers each within its bound | full proof by k-induction at 2 ports and 2 flows a port | `make formal` (`jtg_slowpath`) |
 | Every enabled flow is linked exactly once in the scheduler, none is lost or linked twice, and a due offer with credit is committed | bounded proof to 26 cycles at 4 flows, 2 channels and a 32-slot fine wheel, with flow writes held off until the scan runs | `make formal` (`jtg_sched_list`) |
-| Line and branch coverage at least 90%, every cover point of the test plan hit | 99.7% of lines (3,160 of 3,170), 99.1% of branches (1,167 of 1,178), 23 of 23 cover points | `make coverage` in `.ci/run` on f719619, every case of its list |
+| Line and branch coverage at least 90%, every cover point of the test plan hit, every exclusion used | 99.7% of lines (3,160 of 3,170), 99.1% of branches (1,167 of 1,178), 23 of 23 cover points, each of the 9 exclusion rules matching lines with coverage points | `make coverage` in `.ci/run` on f719619, every case of its list, and again with the cover point and exclusion checks on the same RTL (42 cases) |
 | RTL mutants killed by the named test | 29 of 32 killed, 2 proved equivalent (`verifier.01`, `sched.05`), 1 waived as equivalent (`sched.08`), none open | `make mutants` in `.ci/run` on f719619, every row |
 | Snapshot copy within 4,096 cycles | 177 cycles (2 ports, 256 flows) and 249 cycles (default), worst 1,959 at full load on one flow in the unit test | `make test` (`test_top_rx_snapshot`, `test_stats`) |
 | 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | met: +13.3 ps by the timing report and +6.2 ps by the estimate (see Synthesis below) | `make synth` on 730ccdc |
