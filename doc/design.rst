@@ -1663,3 +1663,18 @@ the unit's cells and keeps none at the endpoints that still miss, which leaves
 outputs of these small units without a hold buffer. Both units repair hold
 once more after the clock tree (``syn/hold_repair.tcl``), with the common
 margin and no cap on the buffers.
+
+A unit's ``rst_ni`` is the output of the reset synchronizer's second register
+in the top, so a unit laid out alone takes it as an input with the same
+budget as its other inputs, and the recovery and removal of its asynchronous
+clears are timed at both corners. Only the top's own ``rst_ni``, which reaches
+nothing but the synchronizer, is left untimed. The reset net needs no setting
+of its own. Before timing-driven global placement the flow removes the
+synthesis buffers and puts one buffer on each input, so the reset net is a
+single buffer driving every clear, and its slack there means nothing. The
+design repair after placement builds the reset tree for slew, capacitance and
+fanout, and the hold repair after the clock tree pads its trunk where the
+early release would come too soon after the clock. The slowest reset tree is
+that of the statistics unit (990 clears), 30 buffers deep on its slowest
+branch, which takes 1.4 ns at the slow corner and still leaves 728.6 ps of
+recovery slack. The widest is the wheel's, with 2,354 clears.

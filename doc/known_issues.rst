@@ -41,6 +41,29 @@ Timing and area
        layout, so each unit is laid out alone with the top's port budget at
        its ports. A path through logic on both sides of a unit boundary is
        timed in full only by synthesis of the top (``make synth``).
+   * - The reset tree of the top is timed in no layout
+     - In the top the second register of the reset synchronizer drives the
+       asynchronous clears of every unit across the die. Each unit laid out
+       alone times recovery and removal only from its own ``rst_ni`` pin,
+       which it takes as an input with the port budget (late by at most
+       781.2 ps and early by at least 130.2 ps after the ideal clock edge),
+       through the reset tree it builds itself. The part of the tree between
+       the synchronizer's register and each unit's pin is never timed,
+       because the top is not laid out. That covers the clock-to-output delay
+       of the register, the wires and buffers that carry the release across
+       the die, and the difference between the clock at the synchronizer and
+       the clock at each unit's registers, since every unit builds its own
+       clock tree from its own pin. No check therefore shows that the release
+       reaches the farthest unit within the late budget, or that it reaches
+       the nearest unit no sooner than the early budget at the fast corner.
+       Synthesis of the top times the release with ideal clocks and counts
+       the wide reset net as buffered, and it does not time removal at all.
+       With each unit's clock as its own layout builds it, the release may
+       reach a unit's pin up to 728.6 ps after the late budget (the
+       statistics unit) and no more than 27.4 ps before the early budget (the
+       formation), both at the slow corner (the README's layout table). The
+       path from the top's ``rst_ni`` port into the synchronizer is
+       asynchronous by design and is not timed anywhere.
    * - The queue and the holding set need a hold repair of their own
      - Nearly every output of these units comes straight from a register, and
        at the fast corner each such output needs several hold buffers to meet
@@ -54,11 +77,12 @@ Timing and area
        the fast corner by -24.6 ps, from ``wheel_q`` to ``wheel_flow_o``, and
        ``make pnr PNR_UNIT=jtg_sched_hold`` by -28.0 ps, from ``older_q`` to
        ``older_o``. A second hold repair after the clock tree without the cap
-       (``syn/hold_repair.tcl``, given to these two units alone) takes the
+       (``syn/hold_repair.tcl``, given to these two units alone) took the
        queue from 2,138 to 2,252 cells and the holding set from 2,758 to
-       3,384 cells (316 um2 to 374 um2), and both then meet both corners,
-       worst hold slack 17.5 ps and 16.3 ps at the fast corner (the README's
-       layout table).
+       3,384 cells (316 um2 to 374 um2) before the reset was timed. With the
+       reset timed the two units take 2,248 and 3,437 cells and meet setup,
+       hold, recovery and removal at both corners, worst hold slack 16.5 ps
+       and 16.7 ps at the fast corner (the README's layout table).
    * - The register files' pin access needs settings of the wheel's own
      - Each register file has its 210 signal pins in one M4 column, 24 nm from
        the macro's own M4 supply straps, so an M4-M5 via dropped onto a pin

@@ -17,9 +17,10 @@ software is [sw/jtg_regs.h](sw/jtg_regs.h).
 Release 1.0 is the RTL of revision 730ccdc. On it the whole design meets the
 384 MHz clock at the ASAP7 slow corner by the timing report (+13.3 ps) and by
 the synthesis estimate (+6.2 ps) (`make synth`), every unit of the layout list
-routes with no DRC violation, meets both corners and is proved equal to its
-RTL (`make pnr`, `make pnr-equiv`), and the synthesis netlist of the smallest
-configuration runs a top-level test from X (`make netlist-test`). Every unit
+routes with no DRC violation, meets setup, hold, recovery and removal at both
+corners and is proved equal to its RTL (`make pnr`, `make pnr-equiv`), and the
+synthesis netlist of the smallest configuration runs a top-level test from X
+(`make netlist-test`). Every unit
 and feature of the requirements is built and runs at the top level, and no
 data corruption or hang is known. Every figure below comes from the RTL of
 730ccdc, and those of the CI run from f719619, which has the same RTL. One
@@ -176,32 +177,35 @@ queue and the holding set repair hold a second time after the clock tree
 (`unit_flow_jtg_sched_queue`, `unit_flow_jtg_sched_hold`).
 
 Every row below is measured by `make pnr PNR_UNIT=unit` and `make pnr-equiv
-PNR_UNIT=unit` on the RTL of 730ccdc. Cells exclude fill and tap cells, and
-are counted after layout, with the clock tree and the repair buffers.
+PNR_UNIT=unit` on the RTL of 730ccdc, with the constraints that time the
+recovery and removal of each unit's asynchronous clears. Cells exclude fill
+and tap cells, and are counted after layout, with the clock tree and the
+repair buffers. Clears counts the registers that `rst_ni` clears or sets
+asynchronously.
 
-| Unit | Cells | Area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted | Routed netlist equal to RTL |
-|---|---|---|---|---|---|---|---|---|---|
-| `jtg_builder` | 11,352 | 1,630 | 419.6 | 38.3 | 962.2 | 12.9 | 0 | 0 | proved |
-| `jtg_verifier` | 14,370 | 2,038 | 786.4 | 36.8 | 1,011.9 | 8.9 | 0 | 0 | proved |
-| `jtg_checker` | 28,981 | 5,495 | 768.9 | 33.3 | 1,564.2 | 30.1 | 0 | 0 | proved |
-| `jtg_slowpath` | 11,599 | 1,656 | 1,236.7 | 33.5 | 1,554.8 | 14.1 | 0 | 0 | proved |
-| `jtg_stats` | 64,459 | 17,843 | 441.0 | 36.9 | 955.5 | 16.5 | 0 | 0 | proved |
-| `jtg_control` | 22,881 | 2,914 | 1,388.8 | 43.0 | 1,598.8 | 32.7 | 0 | 0 | proved |
-| `jtg_credit` | 7,306 | 880 | 716.5 | 35.2 | 895.1 | 12.1 | 0 | 0 | proved |
-| `jtg_timebase` | 6,032 | 886 | 668.0 | 52.8 | 1,303.3 | 11.8 | 0 | 0 | proved |
-| `jtg_sched_run` | 2,907 | 286 | 752.6 | 37.9 | 890.5 | 15.4 | 0 | 0 | proved |
-| `jtg_sched_commit` | 26,816 | 3,894 | 549.7 | 37.1 | 805.9 | 18.9 | 0 | 0 | proved |
-| `jtg_sched_form` | 26,769 | 5,383 | 250.6 | 44.2 | 645.3 | 16.4 | 0 | 0 | proved |
-| `jtg_sched_table` | 4,943 | 555 | 142.8 | 65.8 | 624.2 | 15.1 | 0 | 0 | proved |
-| `jtg_sched_profile` | 10,765 | 2,898 | 431.8 | 33.9 | 734.2 | 22.8 | 0 | 0 | proved |
-| `jtg_sched_slip` | 1,534 | 645 | 516.3 | 42.0 | 1,433.4 | 16.2 | 0 | 0 | proved |
-| `jtg_sched_queue` | 2,252 | 271 | 855.5 | 65.4 | 952.6 | 17.5 | 0 | 0 | proved |
-| `jtg_sched_links` | 8,546 | 1,076 | 530.1 | 37.9 | 799.6 | 46.5 | 0 | 0 | proved |
-| `jtg_sched_order` | 80,122 | 8,458 | 615.9 | 49.1 | 1,259.8 | 38.6 | 0 | 0 | proved |
-| `jtg_sched_select` | 12,060 | 1,450 | 308.8 | 62.7 | 682.5 | 15.6 | 0 | 0 | proved |
-| `jtg_sched_hold` | 3,384 | 374 | 1,369.8 | 87.8 | 1,605.7 | 16.3 | 0 | 0 | proved |
-| `jtg_sched_fields` | 13,206 | 1,962 | 170.4 | 30.5 | 610.6 | 24.9 | 0 | 0 | proved |
-| `jtg_sched_wheel` | 31,552 | 19,805 | 492.6 | 48.7 | 784.7 | 25.2 | 0 | 0 | proved |
+| Unit | Cells | Clears | Area (um2) | WC setup (ps) | WC hold (ps) | WC recovery (ps) | WC removal (ps) | BC setup (ps) | BC hold (ps) | BC recovery (ps) | BC removal (ps) | DRC | Unrouted | Routed netlist equal to RTL |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `jtg_builder` | 11,348 | 369 | 1,632 | 424.5 | 42.6 | 1,619.0 | 85.2 | 963.1 | 16.2 | 1,745.1 | 89.3 | 0 | 0 | proved |
+| `jtg_verifier` | 14,341 | 77 | 2,044 | 786.3 | 27.3 | 1,636.8 | 41.2 | 1,012.0 | 11.3 | 1,746.7 | 74.7 | 0 | 0 | proved |
+| `jtg_checker` | 28,920 | 701 | 5,495 | 779.0 | 30.8 | 1,700.5 | 50.1 | 1,571.9 | 25.5 | 1,785.4 | 65.6 | 0 | 0 | proved |
+| `jtg_slowpath` | 11,601 | 83 | 1,656 | 1,236.3 | 34.5 | 1,835.9 | 39.9 | 1,553.9 | 11.9 | 1,843.7 | 76.0 | 0 | 0 | proved |
+| `jtg_stats` | 63,385 | 990 | 17,741 | 461.0 | 42.4 | 728.6 | 298.4 | 964.1 | 17.7 | 1,309.7 | 188.3 | 0 | 0 | proved |
+| `jtg_control` | 22,463 | 2,241 | 2,866 | 1,413.6 | 28.1 | 1,489.0 | 74.1 | 1,613.7 | 16.4 | 1,680.2 | 84.2 | 0 | 0 | proved |
+| `jtg_credit` | 7,355 | 682 | 886 | 713.6 | 45.8 | 1,547.6 | 106.8 | 892.4 | 12.4 | 1,697.2 | 110.0 | 0 | 0 | proved |
+| `jtg_timebase` | 6,009 | 1,282 | 878 | 666.1 | 56.7 | 1,589.1 | 64.8 | 1,292.0 | 13.4 | 1,711.3 | 89.9 | 0 | 0 | proved |
+| `jtg_sched_run` | 2,910 | 119 | 286 | 744.5 | 39.6 | 1,750.6 | 68.5 | 889.0 | 16.1 | 1,796.2 | 97.8 | 0 | 0 | proved |
+| `jtg_sched_commit` | 26,843 | 13 | 3,895 | 549.3 | 37.7 | 1,863.6 | 46.4 | 805.8 | 17.6 | 1,862.8 | 69.6 | 0 | 0 | proved |
+| `jtg_sched_form` | 26,557 | 660 | 5,378 | 167.2 | 29.1 | 1,571.0 | 27.4 | 613.2 | 17.6 | 1,718.5 | 63.4 | 0 | 0 | proved |
+| `jtg_sched_table` | 4,950 | 268 | 556 | 144.9 | 66.7 | 1,664.9 | 54.9 | 624.7 | 15.9 | 1,751.6 | 89.2 | 0 | 0 | proved |
+| `jtg_sched_profile` | 10,760 | 132 | 2,899 | 434.2 | 26.9 | 1,813.9 | 50.6 | 735.6 | 17.3 | 1,825.5 | 84.9 | 0 | 0 | proved |
+| `jtg_sched_slip` | 1,585 | 5 | 650 | 517.2 | 75.6 | 1,849.4 | 78.5 | 1,433.7 | 15.4 | 1,839.0 | 99.9 | 0 | 0 | proved |
+| `jtg_sched_queue` | 2,248 | 238 | 273 | 862.4 | 66.1 | 1,735.0 | 89.5 | 956.3 | 16.5 | 1,784.5 | 106.8 | 0 | 0 | proved |
+| `jtg_sched_links` | 8,575 | 19 | 1,076 | 512.7 | 42.2 | 1,681.4 | 51.8 | 792.3 | 46.3 | 1,770.4 | 78.6 | 0 | 0 | proved |
+| `jtg_sched_order` | 80,403 | 198 | 8,468 | 616.9 | 45.6 | 1,568.2 | 91.2 | 1,270.3 | 45.8 | 1,719.9 | 87.4 | 0 | 0 | proved |
+| `jtg_sched_select` | 12,093 | 9 | 1,451 | 306.0 | 62.7 | 1,864.8 | 63.9 | 680.0 | 15.6 | 1,852.2 | 87.3 | 0 | 0 | proved |
+| `jtg_sched_hold` | 3,437 | 6 | 377 | 1,369.5 | 88.9 | 1,860.0 | 70.4 | 1,606.7 | 16.7 | 1,844.9 | 94.3 | 0 | 0 | proved |
+| `jtg_sched_fields` | 13,251 | 192 | 1,969 | 183.8 | 29.5 | 1,831.5 | 40.7 | 617.0 | 22.2 | 1,836.9 | 73.5 | 0 | 0 | proved |
+| `jtg_sched_wheel` | 31,635 | 2,354 | 19,812 | 489.9 | 49.3 | 1,244.4 | 227.5 | 774.7 | 24.4 | 1,565.3 | 157.7 | 0 | 0 | proved |
 
 The random gap logic (`jtg_sched_gap`) has no register of its own and is
 instantiated in the formation, so it is laid out as part of `jtg_sched_form`,
