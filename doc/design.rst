@@ -1673,8 +1673,8 @@ of its own. Before timing-driven global placement the flow removes the
 synthesis buffers and puts one buffer on each input, so the reset net is a
 single buffer driving every clear, and its slack there means nothing. The
 design repair after placement builds the reset tree for slew, capacitance and
-fanout, and the hold repair after the clock tree pads its trunk where the
-early release would come too soon after the clock. The slowest reset tree is
+fanout, and the hold repairs after the clock tree and after global routing
+pad its trunk where the early release would come too soon after the clock. The slowest reset tree is
 that of the statistics unit (990 clears), 30 buffers deep on its slowest
 branch, which takes 1.4 ns at the slow corner and still leaves 728.6 ps of
 recovery slack. The widest is the wheel's, with 2,354 clears.
