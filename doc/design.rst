@@ -1669,12 +1669,14 @@ in the top, so a unit laid out alone takes it as an input with the same
 budget as its other inputs, and the recovery and removal of its asynchronous
 clears are timed at both corners. Only the top's own ``rst_ni``, which reaches
 nothing but the synchronizer, is left untimed. The reset net needs no setting
-of its own. Before timing-driven global placement the flow removes the
-synthesis buffers and puts one buffer on each input, so the reset net is a
-single buffer driving every clear, and its slack there means nothing. The
-design repair after placement builds the reset tree for slew, capacitance and
-fanout, and the hold repairs after the clock tree and after global routing
-pad its trunk where the early release would come too soon after the clock. The slowest reset tree is
+of its own. Synthesis leaves it unbuffered, so before placement every clear
+misses recovery (by 1,179 ps in the statistics unit) and the floorplan's
+setup repair buffers the net. Those cells are gone again when timing-driven
+global placement starts, with one input buffer driving every clear, so the
+reset slack before placement means nothing. The design repair after
+placement builds the reset tree anew for slew, capacitance and fanout, and
+the hold repairs after the clock tree and after global routing pad its trunk
+where the early release would come too soon after the clock. The slowest reset tree is
 that of the statistics unit (990 clears), 30 buffers deep on its slowest
 branch, which takes 1.4 ns at the slow corner and still leaves 728.6 ps of
 recovery slack. The widest is the wheel's, with 2,354 clears.
