@@ -1,6 +1,7 @@
 import pyuvm
 
 from dv.env.jtg_env import JtgTest
+from dv.model.cell import decode_header
 from dv.model.emission import FlowConfig, Profile, cycles
 
 PARAMETER_SETS = [dict(NUM_PORTS=2, FLOWS_PER_PORT=256, WINDOW=64)]
@@ -69,3 +70,78 @@ class FlowWritesDuringRun(JtgTest):
         for flow in (0, 1, 2):
             linked = (await regs.table_read("TX_FLOW", flow, 6))[5]
             board.expect(linked == 0, f"flow {flow} still linked after the flush")
+
+
+@pyuvm.test()
+class MoveOffAStarvedChannel(JtgTest):
+    """A flow whose cell waits on a channel without credit, moved by an entry write to a channel with credit.
+
+    Flow 3 of port 0 sends 64-byte cells every 10 cycles on channel 2, whose CREDIT_INIT is 0, so its
+    first cell waits there from its due cycle on. An entry write in mid-run moves the flow to channel 5,
+    with 100 credits, and keeps it enabled. The stale cell must leave the scheduler although its channel
+    has no credit, and the flow must then send from the new entry at its gap on channel 5. A second flow
+    on channel 0 keeps the port choosing meanwhile.
+    """
+
+    CYCLE_LIMIT = 20_000
+    SEED = 17
+    MOVED = 3
+    OTHER = 8
+    GAP = 10
+    FIRST_DUE = 300
+    WRITE_AT = 400
+    WATCH = 400
+    MOVED_SEQ = 700
+
+    async def scenario(self):
+        await self.wait_init()
+        board = self.scoreboard
+        await self.write_profile(0, Profile(length=64, a=cycles(self.GAP)))
+        await self.write_profile(1, Profile(length=64, a=cycles(23)))
+        await self.apply_profiles()
+        flows = {
+            self.MOVED: FlowConfig(enable=True, tag=self.MOVED, channel=2, profile=0, start_offset=self.FIRST_DUE),
+            self.OTHER: FlowConfig(enable=True, tag=self.OTHER, channel=0, profile=1, start_offset=40),
+        }
+        await self.setup_flows(flows, credit=100)
+        await self.set_credit(0, 2, 0)
+        n0 = await self.start_run()
+
+        moved = FlowConfig(enable=True, tag=self.MOVED, channel=5, profile=0, start_offset=self.FIRST_DUE,
+                           initial_seq=self.MOVED_SEQ)
+        issued, accepted, idle = await self.timed_flow_write(self.MOVED, moved, at=n0 + self.WRITE_AT)
+        flows[self.MOVED] = moved
+        await self.bench.wait_cycle(idle + self.WATCH + 100)
+        await self.drain(stop_at=self.cycle + 20)
+        self.replay()
+
+        # the flow's cells in the cycles after the write, straight from the monitor
+        performed = self.model.write_cycle(accepted, self.MOVED)
+        board.expect(performed is not None and performed <= idle,
+                     f"model performs the write accepted in {accepted} in {performed}, TBL_CMD idle in {idle}")
+        start = performed if performed is not None else accepted
+        sent = []
+        for record in self.bench.tx.cells[0]:
+            header = decode_header(record["data"])
+            if header.tag == self.MOVED and start < record["first"] <= start + self.WATCH:
+                sent.append((header.seq, header.channel, record["first"]))
+        least = self.WATCH // self.GAP - 8
+        board.notes.append(f"moved flow sent {len(sent)} cells in the {self.WATCH} cycles after its write in {start},"
+                           f" first {sent[:2]}")
+        board.expect(len(sent) >= least, f"moved flow sent {len(sent)} cells in the {self.WATCH} cycles after its"
+                                         f" write in {start}, at least {least} wanted")
+        board.expect(all(channel == 5 for _, channel, _ in sent), f"moved flow sent on channels"
+                                                                 f" {sorted({item[1] for item in sent})}")
+        board.expect(not sent or sent[0][0] == self.MOVED_SEQ,
+                     f"moved flow's first cell after the write has sequence {sent[0][0] if sent else None},"
+                     f" {self.MOVED_SEQ} wanted")
+        drops = [cycle - n0 for cycle, cell in self.model.dropped if cell.flow == self.MOVED]
+        board.notes.append(f"model drops of the moved flow in run cycles {drops}")
+
+        self.check_transmit()
+        for text in self.first_differences():
+            board.notes.append(f"first difference: {text}")
+        await self.check_flows([self.OTHER])
+        await self.check_flows([self.MOVED], conservation=False)
+        await self.check_ports()
+        await self.check_credit_counts(exact=True)
