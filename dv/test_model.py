@@ -366,6 +366,36 @@ def test_ramp_up_stops_at_limit():
     assert gaps == [3, 3.75, 4, 4]
 
 
+def ramp(a, b, step, length=64):
+    return Profile(kind=KIND_RAMP, length=length, a=cycles(a), b=cycles(b), step=cycles(step) & ((1 << 40) - 1))
+
+
+def test_ramp_steps_with_the_table_of_its_formation():
+    # seven gaps of 20 + 2k, then STEP -3 and B 10 from the apply 21 cycles before cell 7 is formed
+    emitter = make_emitter()
+    set_profile(emitter, 0, ramp(20, 40, 2))
+    emitter.write_flow(0, FlowConfig(enable=True))
+    emitter.schedule_start(0)
+    emitter.write_profile(0, ramp(25, 10, -3), 32 + 120)
+    emitter.schedule_apply(32 + 128)
+    emitter.run_until(32 + 300)
+    assert accepts(emitter)[:11] == [0, 20, 42, 66, 92, 120, 150, 182, 211, 237, 260]
+
+
+def test_ramp_steps_with_the_last_of_two_applies():
+    # gaps 200, 220, 240, 260, then two applies before cell 4 is formed in 659
+    emitter = make_emitter()
+    set_profile(emitter, 0, ramp(200, 400, 20))
+    emitter.write_flow(0, FlowConfig(enable=True))
+    emitter.schedule_start(0)
+    emitter.write_profile(0, ramp(30, 900, 70), 32 + 440)
+    emitter.schedule_apply(32 + 450)
+    emitter.write_profile(0, ramp(250, 100, -30), 32 + 540)
+    emitter.schedule_apply(32 + 550)
+    emitter.run_until(32 + 1400)
+    assert accepts(emitter)[:7] == [0, 200, 420, 660, 920, 1150, 1350]
+
+
 def test_random_profile_gap():
     state = FlowState(FlowConfig(seed=0))
     profile = Profile(kind=KIND_RANDOM, a=cycles(4), b=cycles(16))

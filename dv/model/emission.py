@@ -159,6 +159,7 @@ class FlowState:
     next_seq: int = 0
     burst_position: int = 0
     ramp_gap: int = 0
+    ramp_fresh: bool = True
     ramp_restart: bool = False
     random_state: int = 1
     generation: int = 0
@@ -169,6 +170,7 @@ class FlowState:
     def restart_profile(self, profile: Profile) -> None:
         self.burst_position = 0
         self.ramp_gap = profile.a & GAP_MAX
+        self.ramp_fresh = True
         self.ramp_restart = False
         self.random_state = self.config.seed & MASK32 or 1
 
@@ -185,17 +187,20 @@ def next_gap(state: FlowState, profile: Profile) -> int:
         state.burst_position = state.burst_position + 1 if first else 0
         return gap & GAP_MAX
     if kind == KIND_RAMP:
-        gap = profile.a & GAP_MAX if state.ramp_restart else state.ramp_gap
-        state.ramp_restart = False
-        step = signed40(profile.step)
-        limit = profile.b & GAP_MAX
-        following = gap + step
-        if step >= 0:
-            following = min(following, limit)
+        # the ramp gap holds the last gap, stepped and clamped by the table of this formation
+        if state.ramp_restart:
+            gap = profile.a & GAP_MAX
+        elif state.ramp_fresh:
+            gap = state.ramp_gap
         else:
-            following = max(following, limit)
-        state.ramp_gap = following & GAP_MAX
-        return gap
+            step = signed40(profile.step)
+            limit = profile.b & GAP_MAX
+            gap = state.ramp_gap + step
+            gap = min(gap, limit) if step >= 0 else max(gap, limit)
+        state.ramp_restart = False
+        state.ramp_fresh = False
+        state.ramp_gap = gap & GAP_MAX
+        return gap & GAP_MAX
     if kind == KIND_RANDOM:
         state.random_state = xorshift32(state.random_state)
         spread = ((state.random_state >> 16) * ((profile.b >> 24) & 0xFFFF)) << 8

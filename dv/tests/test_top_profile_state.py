@@ -386,3 +386,48 @@ class ShadowWriteAroundApply(ProfileStateTest):
             board.expect(len(pair) == 2 and len(offsets) == 1 and low == high == 0,
                          f"{'swapped' if swapped else 'mirrored'} entry: writes accepted {sorted(offsets)} from the"
                          f" apply are performed {low:+d} to {high:+d} from it, not in the apply cycle")
+
+
+def ramp(a, b, step, length=64):
+    return Profile(kind=KIND_RAMP, length=length, a=cycles(a), b=cycles(b), step=cycles(step) & GAP_MASK)
+
+
+@pyuvm.test()
+class RampChangedByApply(ProfileStateTest):
+    """Applies that give a running ramp a new STEP and B, taken by the next gap.
+
+    Flow 0 of port 0 runs profile 0, a ramp from 20 cycles up to 40 by 2, and an apply 21 cycles
+    before its eighth cell is formed turns the ramp down from there by 3 towards 10. Flow 0 of port 1
+    runs profile 1, a ramp from 300 up to 600 by 30, and two applies fall between the forming of two
+    of its cells, the first raising STEP and B and the second turning the ramp down by 30 towards 100.
+    Each next gap must step and clamp the last gap by the table active when it is formed.
+    """
+
+    SEED = 27
+    FALLING_APPLY = 128
+    WIDE_APPLY = 700
+    DOWN_APPLY = 900
+    END = 2600
+
+    async def scenario(self):
+        side = self.env.flows_per_port
+        flows = {
+            0: FlowConfig(enable=True, tag=0, channel=1, profile=0),
+            side: FlowConfig(enable=True, tag=side, channel=4, profile=1),
+        }
+        await self.program([ramp(20, 40, 2), ramp(300, 600, 30)], flows)
+        self.n0 = await self.start_run()
+        applies = [await self.apply_at({0: ramp(25, 10, -3)}, self.FALLING_APPLY),
+                   await self.apply_at({1: ramp(30, 900, 70)}, self.WIDE_APPLY),
+                   await self.apply_at({1: ramp(250, 100, -30)}, self.DOWN_APPLY)]
+        await self.finish(flows, self.END)
+
+        board = self.scoreboard
+        board.notes.append(f"applies in run cycles {[cycle - self.n0 for cycle in applies]}")
+        for flow in flows:
+            model = [cell.first_accept - cell.origin for cell in self.model.sent if cell.flow == flow]
+            seen = [record["first"] - self.n0 for record in self.bench.tx.cells[flow // side]]
+            board.notes.append(f"flow {flow}: first beats in run cycles {seen[:12]}, model {model[:12]}")
+        formed = [cell.formed for cell in self.model.sent if cell.flow == side]
+        between = [cycle for cycle in formed if self.WIDE_APPLY <= cycle <= self.DOWN_APPLY]
+        board.expect(not between, f"port 1 flow formed cells in run cycles {between}, between its two applies")
