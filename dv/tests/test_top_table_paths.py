@@ -326,3 +326,67 @@ class FlowReadsUnderLoad(JtgTest):
         for flow in flows:
             words = await self.regs.table_read("SLIP", flow, 4)
             self.scoreboard.check_slips(flow, words, self.model)
+
+
+@pyuvm.test()
+class FlowReadsAgainstFormation(FlowReadsUnderLoad):
+    """Transmit flow reads of the flows that port 0 chooses every few cycles, with no entry write in the run.
+
+    Four flows of port 0 run at gaps of 2, 3, 3 and 5.5 cycles with 64- and 128-byte cells, so the
+    port sends back to back and each read of one of them falls near a choice of that flow and the
+    forming of its next cell. Every read must return the entry as written.
+    """
+
+    CYCLE_LIMIT = 50_000
+    SEED = 37
+    READS = 400
+
+    def flows(self):
+        return {
+            5: FlowConfig(enable=True, tag=5, channel=0, profile=3, start_offset=20, initial_seq=0x0505_0000,
+                          seed=0x1357_9BDF),
+            17: FlowConfig(enable=True, tag=17, channel=1, profile=4, start_offset=21, initial_seq=0x10F1_B75C,
+                           seed=0x433B_B9AB),
+            40: FlowConfig(enable=True, tag=0x126, channel=6, profile=5, start_offset=29, initial_seq=0xFFFF_FF00,
+                           seed=0x2468_ACE0),
+            58: FlowConfig(enable=True, tag=0x1C0, channel=3, profile=6, start_offset=23, initial_seq=7,
+                           seed=0x8000_0001),
+        }
+
+    async def scenario(self):
+        profiles = {
+            3: Profile(length=64, a=cycles(2)),
+            4: Profile(length=64, a=cycles(3)),
+            5: Profile(length=128, a=cycles(5.5)),
+            6: Profile(length=128, a=cycles(3)),
+        }
+        await self.wait_init()
+        for index, profile in profiles.items():
+            await self.write_profile(index, profile)
+        await self.apply_profiles()
+        flows = self.flows()
+        await self.setup_flows(flows, credit=64)
+        targets = list(flows)
+
+        n0 = await self.start_run(lead=100)
+        latest = max(config.start_offset for config in flows.values())
+        await self.bench.wait_cycle(n0 + latest + 20)
+        reads = []
+        while len(reads) < self.READS:
+            reads.append(await self.timed_read(targets[len(reads) % len(targets)]))
+        await self.drain(stop_at=self.cycle + 20)
+        self.replay()
+        self.check_transmit()
+
+        wrong = [read for read in reads if read["words"][:4] != flows[read["flow"]].to_words()[:4]]
+        self.scoreboard.notes.append(f"{len(reads)} reads from cycle {reads[0]['accepted']} to"
+                                     f" {reads[-1]['accepted']}, {len(wrong)} with a wrong entry")
+        for read in wrong[:4]:
+            chosen = [cell.chosen for cell in self.model.sent if cell.flow == read["flow"]
+                      and read["accepted"] - 8 <= cell.chosen <= read["accepted"] + 8]
+            self.scoreboard.notes.append(f"flow {read['flow']} read accepted in {read['accepted']}: chosen in {chosen}")
+        for read in reads:
+            self.check_read("loaded", read, flows)
+        await self.check_slips(list(flows))
+        await self.check_ports()
+        await self.check_credit_counts(exact=True)
