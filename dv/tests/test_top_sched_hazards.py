@@ -1079,3 +1079,90 @@ class EnablesBehindBothStalls(StalledEnables):
     SEED = 41
     MODE = "both"
     HOLDS = ("slot and credit", "credit")
+
+
+@pyuvm.test()
+class StopWhileAFirstBeatWaits(HazardTest):
+    """A stop while a first beat waits on tready, and starts armed before and as soon as RUNNING clears.
+
+    Flow 0 of port 0 sends 128-byte cells every 10 cycles. Port 0 holds tready low from run cycle 205,
+    so the first beat of the cell due in 210 waits, and a stop fires 62 cycles later. A start set to
+    fire 150 cycles after the stop must be ignored, since the waiting cell and the chosen one have not
+    finished. STATUS is polled from the stop on and a start with a time already passed is armed as soon
+    as it shows RUNNING clear. tready returns 280 cycles after the stop. RUNNING must stay set until
+    both cells have left, and the next run must count each slip in the run of its own cell.
+    """
+
+    SEED = 23
+    STALL_FROM = 205
+    STOP_AT = 267
+    RETURN_AFTER = 280
+    EARLY_START = 150
+    SECOND_RUN = 300
+
+    async def arm_start(self, cycle):
+        time = self.env.timebase.time(cycle)
+        await self.regs.write64("START_TIME_LO", time)
+        bvalid = await self.regs.control("ARM_START")
+        return bvalid, self.env.timebase.fire_cycle(bvalid, time)
+
+    async def scenario(self):
+        side = self.env.flows_per_port
+        profiles = [
+            Profile(length=128, a=cycles(10)),
+            Profile(length=64, a=cycles(7)),
+        ]
+        flows = {
+            0: FlowConfig(enable=True, tag=0, channel=0, profile=0, start_offset=20),
+            side: FlowConfig(enable=True, tag=side, channel=2, profile=1, start_offset=23),
+        }
+        await self.program(profiles, flows, credit=64)
+        board = self.scoreboard
+        first = await self.start_run()
+        stall = first + self.STALL_FROM
+        back = first + self.STOP_AT + self.RETURN_AFTER
+        self.bench.tready_pattern[0] = lambda cycle: not stall <= cycle < back
+        await self.bench.wait_cycle(first)
+        stop = await self.stop_run(first + self.STOP_AT)
+        board.expect(stop == first + self.STOP_AT, f"stop fires in cycle {stop}, wanted in {first + self.STOP_AT}")
+        _, early = await self.arm_start(stop + self.EARLY_START)
+        await self.bench.wait_cycle(stop + 1)
+
+        # poll until RUNNING clears, past the return of tready and the flush bound
+        running = self.regs.map.mask("STATUS", "RUNNING")
+        limit = back + self.env.flows_per_port + 1040 + 200
+        cleared = None
+        while self.cycle <= limit:
+            value, cycle = await self.regs.read_timed("STATUS")
+            if not value & running:
+                cleared = cycle
+                break
+        waiting = self.bench.tx.held[0] is not None
+        board.expect(cleared is None or (cleared >= back and not waiting),
+                     f"STATUS {value:#x} read in cycle {cleared}, RUNNING clear while a first beat of port 0 waits"
+                     f" for tready, which returns in cycle {back}")
+        board.expect(cleared is not None, f"RUNNING still set in cycle {limit}")
+        armed, second = await self.arm_start(self.cycle - 10)
+        if armed > early:
+            self.model.schedule_start(early)
+        self.model.schedule_start(second)
+        again = second + side + 16
+        await self.bench.wait_cycle(again + self.SECOND_RUN)
+        await self.drain(stop_at=self.cycle + 20)
+        self.replay()
+
+        old = [cell for cell in self.model.sent if cell.origin == first and cell.port == 0]
+        last = max(cell.last_accept for cell in old)
+        waited = [cell for cell in old if cell.first_present < back <= cell.first_accept]
+        board.notes.append(f"stop in {stop}, tready back in {back}, old run's last beat in {last}, RUNNING clear"
+                           f" read in {cleared}, start armed in {armed} fires in {second}, early start in {early}")
+        board.expect(len(waited) == 1, f"{len(waited)} first beats of the old run waited for tready")
+        board.expect(cleared is None or cleared > last,
+                     f"STATUS read in cycle {cleared} shows RUNNING clear, the old run's last beat is accepted in"
+                     f" {last} (model)")
+        board.expect(self.model.n0 == again, f"model's second run from {self.model.n0}, {again} wanted")
+        slip = self.model.flows[0].slip
+        board.notes.append(f"model slip table of flow 0: {slip.to_words()[:4]}")
+        for text in self.first_differences():
+            board.notes.append(f"first difference: {text}")
+        await self.check_run(flows, full=list(flows))
