@@ -177,6 +177,11 @@ parameter range below names the other sets. ``test_top_rx_classes`` sends
        and during the refill
      - ``test_shadow_write_around_the_apply``
      - ``test_top_profile_state``, ``test_top_table_paths``
+   * - A running ramp given a new ``STEP`` and ``B`` by one apply, and by two
+       with no cell of the flow formed between them
+     - ``test_ramp_steps_with_the_table_of_its_formation``,
+       ``test_ramp_steps_with_the_last_of_two_applies``
+     - ``test_top_profile_state``
    * - Choice order: due cycle, wheel before late queue, lower channel
      - ``test_two_flows_same_due_order``, ``test_lower_channel_wins_tie``,
        ``test_holding_and_late_queue_priority``
@@ -237,7 +242,8 @@ parameter range below names the other sets. ``test_top_rx_classes`` sends
      -
      - ``test_top_table_paths``
    * - Transmit flow reads within the table bound while both ports send back
-       to back above line rate and while ``tready`` is low for 300 cycles
+       to back above line rate and while ``tready`` is low for 300 cycles, and
+       reads of flows that are chosen every few cycles
      -
      - ``test_top_table_paths``
    * - Every ``ERR`` bit raised by its own cause, ``IRQ_STATUS``, ``irq_o``
@@ -252,9 +258,18 @@ parameter range below names the other sets. ``test_top_rx_classes`` sends
    * - Stop, flush and ``RUNNING``
      - ``test_stop_chooses_nothing_after``
      - every traffic test
-   * - Flow entry write during a run
+   * - A stop while a first beat waits on ``tready``, ``RUNNING`` until the
+       waiting cells have left, and starts armed before and after that
+     -
+     - ``test_top_sched_hazards``
+   * - Flow entry write during a run, and one that moves a flow off a channel
+       without credit
      - ``test_flow_write_drops_cell``
      - ``test_top_cov_flow_write``
+   * - Coarse wheel blocks that take next cells at line rate while they
+       migrate, with cells due at the placement threshold
+     -
+     - ``test_top_wheel_migration``
    * - Scheduler hazards: entry writes that meet a queued cell, enables one to
        three cycles after a drop, writes swept over the choice of their cell
        and over the forming of a replacement, crowded wheel queues, late
@@ -406,6 +421,17 @@ so the test holds for any scheduler that keeps the rule.
        profile on port 0 and a random one on port 1. Once its second cell
        presents its first beat it is rewritten to a single-cell profile, so its
        third cell is dropped and replaced. The fabric withholds every credit.
+   * - ``StopWhileAFirstBeatWaits``
+     - A flow of 128-byte cells every 10 cycles on port 0, whose ``tready``
+       is low from run cycle 205, so the first beat of the cell due in 210
+       waits and the next cell is chosen. A stop fires in run cycle 267 and
+       ``tready`` returns 280 cycles later. A start set to fire 150 cycles
+       after the stop must be ignored. ``STATUS`` is polled from the stop, and
+       no read may show ``RUNNING`` clear while the first beat waits or before
+       the model's last beat of the run. A start with a time already passed is
+       armed as soon as ``RUNNING`` clears, and the next run's cells and the
+       slip table, with each slip taken in the run of its own cell, must equal
+       the model.
 
 The test counts the choices of the model's log that meet each hazard, and
 requires a least number of each: a choice from a wheel queue that offers three
@@ -487,6 +513,14 @@ Every cell, the slip tables and the port counters are compared with the model.
        shadow and active entries are read after the refill and after the
        second apply. A write before the apply cycle must be active at once,
        every later one only after the second apply.
+   * - ``RampChangedByApply``
+     - A ramp from 20 cycles up to 40 by 2 on port 0 is turned down by 3
+       towards 10 by an apply 21 cycles before its eighth cell is formed, so
+       its next gaps are 29, 26 and 23. A ramp from 300 up to 600 by 30 on
+       port 1 gets two applies between the forming of its fourth and fifth
+       cells, the first raising ``STEP`` to 70 and ``B`` to 900 and the second
+       turning it down by 30 towards 100. The model must form no cell of that
+       flow between the two applies.
 
 Writes during the run start
 ---------------------------
@@ -561,7 +595,8 @@ Each configuration of the Makefile runs at least one top-level test.
      - ``test_top_reset``
    * - 8, 512, 64
      - ``test_top_rx_misdelivery``, ``test_top_rx_snapshot``,
-       ``test_top_rx_overload``, ``test_top_rx_late_merge``
+       ``test_top_rx_overload``, ``test_top_rx_late_merge``,
+       ``test_top_wheel_migration``
 
 Corner cases
 ------------
@@ -791,6 +826,36 @@ Corner cases
        3 must equal the entry, the next sequence one that the model's flow
        shows between the command and the idle read, the linked bit 1 for the
        slow flows and 0 for the disabled entries, and words 6 and 7 zero.
+   * - A transmit flow read that meets a choice of its flow
+     - ``FlowReadsAgainstFormation`` of ``test_top_table_paths`` runs four
+       flows of port 0 at gaps of 2, 3, 3 and 5.5 cycles with 64- and 128-byte
+       cells and no entry write, so the port sends back to back and each flow
+       is chosen every few cycles. 400 reads cycle through the four flows, and
+       every read must meet the conditions of ``FlowReadsUnderLoad``.
+   * - A flow moved off a channel that has no credit
+     - ``MoveOffAStarvedChannel`` of ``test_top_cov_flow_write`` enables a
+       flow of 64-byte cells every 10 cycles on channel 2 of port 0, whose
+       ``CREDIT_INIT`` is 0, so its first cell waits there. An entry write 100
+       cycles after that cell is due moves the flow to channel 5, with credit,
+       and a new initial sequence. In the 400 cycles after the write the flow
+       must send at least 32 cells, all on channel 5 and the first with the new
+       sequence, and every cell must equal the model.
+   * - A coarse block kept migrating by placements at line rate
+     - ``test_top_wheel_migration`` runs every flow of port 0 of the default
+       configuration, flow ``i`` on channel ``i mod 8`` and profile ``i / 8``
+       with its first cell due in run cycle 2,000 + ``i / 8``, so the port
+       sends at line rate until about run cycle 3,024 and places each next
+       cell two cycles after its choice. In ``AppendsAtLineRate`` profiles 0
+       to 50 have gaps of 1,000 - 0.75 ``g`` cycles, so their next cells are
+       due late in the block of run cycles 2,816 to 3,071 and join it while it
+       migrates, and profiles 51 to 63 have gaps of 22 + 15 ``g``, so their
+       next cells fall due 8 to 22 cycles after their placement in the same
+       block. At least ten next cells must be placed exactly at the placement
+       threshold in the model, and each must leave in the model's cycle. In
+       ``ThirdRoundInAMigratingBlock`` every flow has a gap of 1,100.5 cycles
+       and the third round fills a block that is still migrating when the
+       scanner reaches it. Every cell, the slip tables of the sampled flows
+       and the port counters must equal the model.
 
 Measured targets
 ----------------
