@@ -264,7 +264,8 @@ parameter range below names the other sets. ``test_top_rx_classes`` sends
      - ``test_top_sched_hazards``
    * - Flow entry write during a run, and one that moves a flow off a channel
        without credit
-     - ``test_flow_write_drops_cell``
+     - ``test_flow_write_drops_cell``,
+       ``test_stale_cell_leaves_a_channel_without_credit``
      - ``test_top_cov_flow_write``
    * - Coarse wheel blocks that take next cells at line rate while they
        migrate, with cells due at the placement threshold

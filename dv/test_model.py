@@ -503,6 +503,23 @@ def test_flow_write_drops_cell():
     assert sent[:4] == [(0, 64, 0), (1, 64, 10), (100, 128, 22), (101, 128, 30)]
 
 
+@pytest.mark.parametrize("write,drop", [(40, 43), (1, 4)])
+def test_stale_cell_leaves_a_channel_without_credit(write, drop):
+    # the stale cell waits on channel 2 without credit, and is dropped from the third cycle after the write
+    emitter = make_emitter()
+    emitter.credit_init[0][2] = 0
+    set_profile(emitter, 0, Profile(length=64, a=cycles(10)))
+    emitter.write_flow(0, FlowConfig(enable=True, channel=2, start_offset=5))
+    emitter.schedule_start(0)
+    emitter.schedule_flow_write(32 + write, 0, FlowConfig(enable=True, channel=5, initial_seq=700, start_offset=5))
+    emitter.run_until(32 + 200)
+    assert [cycle - 32 for cycle, _ in emitter.dropped] == [drop]
+    sent = [(cell.seq, cell.channel) for cell in emitter.sent]
+    assert sent[:3] == [(700, 5), (701, 5), (702, 5)] and len(sent) >= 18
+    # no choice in the drop cycle or the next, and the replacement keeps the dropped cell's ideal time
+    assert emitter.sent[0].chosen - 32 == drop + 2 and emitter.sent[0].due == 5
+
+
 def test_no_choice_in_the_cycle_after_a_drop():
     # flow 0's stale cell is dropped in 18; flow 1, due 21 and offered from 19, waits for 20 and
     # then loses to the replacement, whose due cycle 20 is earlier

@@ -11,6 +11,7 @@ START_EXTRA = 16
 FIRST_BEAT_DELAY = 2
 TABLE_WRITE_DELAY = 4
 CREDIT_RETURN_DELAY = 2
+STALE_CANDIDATE_DELAY = 3
 NUM_CHANNELS = 8
 NUM_PROFILES = 64
 FRAC_BITS = 24
@@ -164,6 +165,7 @@ class FlowState:
     random_state: int = 1
     generation: int = 0
     written_in: int = None
+    stale_since: dict = field(default_factory=dict)
     in_scheduler: bool = False
     slip: SlipStats = field(default_factory=SlipStats)
 
@@ -463,7 +465,8 @@ class Emitter:
             remaining_at_choice = 0
             if port.sending is not None and port.sending.last_accept is None:
                 presenting = port.sending
-            elif port.slot is not None and cycle >= max(self.absolute(port.slot.due), port.slot.chosen + FIRST_BEAT_DELAY):
+            elif port.slot is not None and cycle >= max(port.slot.origin + port.slot.due,
+                                                         port.slot.chosen + FIRST_BEAT_DELAY):
                 port.sending = port.slot
                 port.slot = None
                 port.beat_index = 0
@@ -532,7 +535,8 @@ class Emitter:
             committed = False
             if may_choose:
                 candidates = [(offers[ch][1].due, ch) for ch in range(NUM_CHANNELS)
-                              if offers[ch] is not None and port.credits[ch] > 0]
+                              if offers[ch] is not None
+                              and (port.credits[ch] > 0 or self._stale_candidate(offers[ch][1], cycle))]
                 if candidates:
                     _, channel = min(candidates)
                     source, cell = offers[channel]
@@ -630,6 +634,14 @@ class Emitter:
         placed = self.placements.get((port, cycle))
         return placed is None or placed == flow
 
+    def _stale_candidate(self, cell: TxCell, cycle: int) -> bool:
+        """A stale cell is chosen without credit from the third cycle after the write that made it stale."""
+        state = self.flows[cell.flow]
+        if cell.generation == state.generation:
+            return False
+        since = state.stale_since.get(cell.generation)
+        return since is not None and since <= cycle - STALE_CANDIDATE_DELAY
+
     def _choose(self, port: PortState, cell: TxCell, cycle: int, run_cycle: int, remaining: int) -> None:
         cell.chosen = cycle
         port.slot = cell
@@ -653,7 +665,8 @@ class Emitter:
 
     def _first_accept(self, cell: TxCell, cycle: int) -> None:
         cell.first_accept = cycle
-        slip = cycle - self.absolute(cell.due)
+        # a slip counts from the due cycle in the run of its own cell
+        slip = cycle - (cell.origin + cell.due)
         if slip < 0:
             self.violations.append(("early", cell))
         # a cell chosen before an entry write and accepted after it counts in the zeroed counters,
@@ -667,6 +680,8 @@ class Emitter:
     def _flow_write_now(self, cycle: int, flow: int, config: FlowConfig) -> None:
         state = self.flows[flow]
         had_cell = state.in_scheduler and self.running
+        # the cell in the scheduler is stale from the first write after its formation
+        state.stale_since.setdefault(state.generation, cycle)
         self.write_flow(flow, config)
         state.written_in = cycle
         if self._start_pending(cycle, flow):
