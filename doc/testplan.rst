@@ -352,9 +352,10 @@ so the test holds for any scheduler that keeps the rule.
        the choice, once kept enabled with a new length and sequence, once
        disabled, with neighbours due up to four cycles later on the same and
        other channels. A pair 6 cycles apart on a channel with one credit puts a
-       cell in the late queue, where it is rewritten and then dropped once a
-       credit returns. Five flows are disabled and enabled again by a write
-       performed one, two or three cycles after their drop.
+       cell in the late queue, where it is rewritten and dropped without a
+       credit three cycles after the write. Five flows are disabled and
+       enabled again by a write performed one, two or three cycles after their
+       drop.
    * - ``WheelQueueMerges``
      - Eight flows of port 0 and ten of port 1 due in one cycle on one
        channel, with single flows due one to twelve cycles later on the same

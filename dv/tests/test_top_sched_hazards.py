@@ -3,7 +3,7 @@ import pyuvm
 from dv.env.jtg_env import JtgTest
 from dv.model.cell import decode_header
 from dv.model.emission import (
-    CHOICE_LEAD, CREDIT_RETURN_DELAY, FlowConfig, KIND_ON_OFF, KIND_RANDOM, Profile, cycles,
+    CHOICE_LEAD, CREDIT_RETURN_DELAY, STALE_CANDIDATE_DELAY, FlowConfig, KIND_ON_OFF, KIND_RANDOM, Profile, cycles,
 )
 from dv.model.fabric import FabricSettings
 
@@ -81,8 +81,9 @@ class StaleCellsAndEnables(HazardTest):
     Port 0 flows with one cell each are rewritten, kept enabled or disabled, well before their
     cells reach the choice. Each drop has neighbours due within a few cycles. Channel 6 has one
     credit and no returns, so a cell formed inside the placement threshold waits in the late
-    queue and is rewritten there. Five disabled flows are enabled again by a write performed
-    one to three cycles after their drop.
+    queue and is rewritten there, and the stale cell leaves without a credit three cycles after
+    the write. Five disabled flows are enabled again by a write performed one to three cycles
+    after their drop.
     """
 
     FABRIC = FabricSettings(withhold=1.0)
@@ -194,8 +195,14 @@ class StaleCellsAndEnables(HazardTest):
         board.notes.append(f"enables performed {distances} cycles after their drops")
         board.expect({1, 2} <= set(distances),
                      f"enables performed {distances} cycles after their drops, 1 and 2 wanted")
+        # a stale cell in the late queue of the channel without credit leaves three cycles after its write
+        late = {victim for _, victim, _, _ in self.LATE}
         for flow, issued, accepted, idle in writes:
-            if flow in drops:
+            if flow in late:
+                performed = self.model.write_cycle(accepted, flow)
+                board.expect(performed is not None and drops.get(flow) == performed + STALE_CANDIDATE_DELAY,
+                             f"flow {flow}: rewrite performed in {performed}, model drop in {drops.get(flow)}")
+            elif flow in drops:
                 board.expect(idle + 1 < drops[flow], f"flow {flow}: rewrite not done before the drop in {drops[flow]}")
         rewritten = [victim for _, victim, _, _, _ in self.QUEUED] + [victim for _, victim, _, _ in self.LATE]
         rewritten += [victim for _, victim, _, _ in self.ENABLES] + [probe]
