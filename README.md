@@ -67,7 +67,7 @@ issues).
 | Feature | Checked by |
 |---|---|
 | Cell format: header with CRC-16 check, PRBS31 payload, zlib CRC-32 trailer, 64 to 256 bytes | `test_builder_verifier`, every top-level test |
-| Emission rule: two-level timing wheel (1,024 fine and 1,024 coarse slots), wheel, holding and late queues per channel, choice two cycles ahead, each first-beat accept cycle equal to the model's | `test_sched`, `test_sched_links`, `test_top_constant_rate`, `test_top_back_to_back`, `test_top_profiles`, `test_top_full_ports`, `test_top_sched_hazards`, `test_top_start_writes` |
+| Emission rule: two-level timing wheel (1,024 fine and 1,024 coarse slots), wheel, holding and late queues per channel, choice two cycles ahead, each first-beat accept cycle equal to the model's | `test_sched`, `test_sched_links`, `test_top_constant_rate`, `test_top_back_to_back`, `test_top_profiles`, `test_top_full_ports`, `test_top_sched_hazards`, `test_top_start_writes`, `test_top_wheel_migration` |
 | Profiles: constant, on/off bursts, linear ramp, uniform random, credit-paced, 48.24 ideal times, shadow tables applied at a programmed time, profile state kept across applies | `test_sched`, `test_top_profiles`, `test_top_profile_state` |
 | Per-flow slip statistics | `test_sched`, top-level tests (slip table against the model) |
 | Credits: counters, sideband, overflow, starvation, quiesce and resynchronize | `test_credit`, `test_top_credits`, `test_top_credit_recovery`, `test_top_starvation`, `test_top_profiles` |
