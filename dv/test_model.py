@@ -520,6 +520,21 @@ def test_stale_cell_leaves_a_channel_without_credit(write, drop):
     assert emitter.sent[0].chosen - 32 == drop + 2 and emitter.sent[0].due == 5
 
 
+def test_stale_cell_waits_for_offers_with_credit():
+    # flow 1 on channel 0 is offered from 43 and chosen there, so the stale cell goes in 45, when channel 0
+    # has no offer and the port chooses again
+    emitter = make_emitter()
+    emitter.credit_init[0][2] = 0
+    set_profile(emitter, 0, Profile(length=64, a=cycles(10)))
+    emitter.write_flow(0, FlowConfig(enable=True, channel=2, start_offset=5))
+    emitter.write_flow(1, FlowConfig(enable=True, channel=0, start_offset=45))
+    emitter.schedule_start(0)
+    emitter.schedule_flow_write(32 + 40, 0, FlowConfig(enable=True, channel=5, initial_seq=700, start_offset=5))
+    emitter.run_until(32 + 100)
+    assert [cycle - 32 for cycle, _ in emitter.dropped] == [45]
+    assert accepts(emitter, 1)[0] == 45
+
+
 def test_no_choice_in_the_cycle_after_a_drop():
     # flow 0's stale cell is dropped in 18; flow 1, due 21 and offered from 19, waits for 20 and
     # then loses to the replacement, whose due cycle 20 is earlier

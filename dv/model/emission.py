@@ -535,8 +535,11 @@ class Emitter:
             committed = False
             if may_choose:
                 candidates = [(offers[ch][1].due, ch) for ch in range(NUM_CHANNELS)
-                              if offers[ch] is not None
-                              and (port.credits[ch] > 0 or self._stale_candidate(offers[ch][1], cycle))]
+                              if offers[ch] is not None and port.credits[ch] > 0]
+                # stale offers of channels without credit compete only when no channel with credit offers
+                if not candidates:
+                    candidates = [(offers[ch][1].due, ch) for ch in range(NUM_CHANNELS)
+                                  if offers[ch] is not None and self._stale_candidate(offers[ch][1], cycle)]
                 if candidates:
                     _, channel = min(candidates)
                     source, cell = offers[channel]
