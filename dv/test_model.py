@@ -366,6 +366,36 @@ def test_ramp_up_stops_at_limit():
     assert gaps == [3, 3.75, 4, 4]
 
 
+def ramp(a, b, step, length=64):
+    return Profile(kind=KIND_RAMP, length=length, a=cycles(a), b=cycles(b), step=cycles(step) & ((1 << 40) - 1))
+
+
+def test_ramp_steps_with_the_table_of_its_formation():
+    # seven gaps of 20 + 2k, then STEP -3 and B 10 from the apply 21 cycles before cell 7 is formed
+    emitter = make_emitter()
+    set_profile(emitter, 0, ramp(20, 40, 2))
+    emitter.write_flow(0, FlowConfig(enable=True))
+    emitter.schedule_start(0)
+    emitter.write_profile(0, ramp(25, 10, -3), 32 + 120)
+    emitter.schedule_apply(32 + 128)
+    emitter.run_until(32 + 300)
+    assert accepts(emitter)[:11] == [0, 20, 42, 66, 92, 120, 150, 182, 211, 237, 260]
+
+
+def test_ramp_steps_with_the_last_of_two_applies():
+    # gaps 200, 220, 240, 260, then two applies before cell 4 is formed in 659
+    emitter = make_emitter()
+    set_profile(emitter, 0, ramp(200, 400, 20))
+    emitter.write_flow(0, FlowConfig(enable=True))
+    emitter.schedule_start(0)
+    emitter.write_profile(0, ramp(30, 900, 70), 32 + 440)
+    emitter.schedule_apply(32 + 450)
+    emitter.write_profile(0, ramp(250, 100, -30), 32 + 540)
+    emitter.schedule_apply(32 + 550)
+    emitter.run_until(32 + 1400)
+    assert accepts(emitter)[:7] == [0, 200, 420, 660, 920, 1150, 1350]
+
+
 def test_random_profile_gap():
     state = FlowState(FlowConfig(seed=0))
     profile = Profile(kind=KIND_RANDOM, a=cycles(4), b=cycles(16))
@@ -471,6 +501,38 @@ def test_flow_write_drops_cell():
     # the next cell keeps the dropped cell's ideal time 20 and is placed two cycles after the drop
     sent = [(cell.seq, cell.length, cell.first_accept - 32) for cell in emitter.sent]
     assert sent[:4] == [(0, 64, 0), (1, 64, 10), (100, 128, 22), (101, 128, 30)]
+
+
+@pytest.mark.parametrize("write,drop", [(40, 43), (1, 4)])
+def test_stale_cell_leaves_a_channel_without_credit(write, drop):
+    # the stale cell waits on channel 2 without credit, and is dropped from the third cycle after the write
+    emitter = make_emitter()
+    emitter.credit_init[0][2] = 0
+    set_profile(emitter, 0, Profile(length=64, a=cycles(10)))
+    emitter.write_flow(0, FlowConfig(enable=True, channel=2, start_offset=5))
+    emitter.schedule_start(0)
+    emitter.schedule_flow_write(32 + write, 0, FlowConfig(enable=True, channel=5, initial_seq=700, start_offset=5))
+    emitter.run_until(32 + 200)
+    assert [cycle - 32 for cycle, _ in emitter.dropped] == [drop]
+    sent = [(cell.seq, cell.channel) for cell in emitter.sent]
+    assert sent[:3] == [(700, 5), (701, 5), (702, 5)] and len(sent) >= 18
+    # no choice in the drop cycle or the next, and the replacement keeps the dropped cell's ideal time
+    assert emitter.sent[0].chosen - 32 == drop + 2 and emitter.sent[0].due == 5
+
+
+def test_stale_cell_waits_for_offers_with_credit():
+    # flow 1 on channel 0 is offered from 43 and chosen there, so the stale cell goes in 45, when channel 0
+    # has no offer and the port chooses again
+    emitter = make_emitter()
+    emitter.credit_init[0][2] = 0
+    set_profile(emitter, 0, Profile(length=64, a=cycles(10)))
+    emitter.write_flow(0, FlowConfig(enable=True, channel=2, start_offset=5))
+    emitter.write_flow(1, FlowConfig(enable=True, channel=0, start_offset=45))
+    emitter.schedule_start(0)
+    emitter.schedule_flow_write(32 + 40, 0, FlowConfig(enable=True, channel=5, initial_seq=700, start_offset=5))
+    emitter.run_until(32 + 100)
+    assert [cycle - 32 for cycle, _ in emitter.dropped] == [45]
+    assert accepts(emitter, 1)[0] == 45
 
 
 def test_no_choice_in_the_cycle_after_a_drop():

@@ -11,6 +11,7 @@ START_EXTRA = 16
 FIRST_BEAT_DELAY = 2
 TABLE_WRITE_DELAY = 4
 CREDIT_RETURN_DELAY = 2
+STALE_CANDIDATE_DELAY = 3
 NUM_CHANNELS = 8
 NUM_PROFILES = 64
 FRAC_BITS = 24
@@ -159,16 +160,19 @@ class FlowState:
     next_seq: int = 0
     burst_position: int = 0
     ramp_gap: int = 0
+    ramp_fresh: bool = True
     ramp_restart: bool = False
     random_state: int = 1
     generation: int = 0
     written_in: int = None
+    stale_since: dict = field(default_factory=dict)
     in_scheduler: bool = False
     slip: SlipStats = field(default_factory=SlipStats)
 
     def restart_profile(self, profile: Profile) -> None:
         self.burst_position = 0
         self.ramp_gap = profile.a & GAP_MAX
+        self.ramp_fresh = True
         self.ramp_restart = False
         self.random_state = self.config.seed & MASK32 or 1
 
@@ -185,17 +189,20 @@ def next_gap(state: FlowState, profile: Profile) -> int:
         state.burst_position = state.burst_position + 1 if first else 0
         return gap & GAP_MAX
     if kind == KIND_RAMP:
-        gap = profile.a & GAP_MAX if state.ramp_restart else state.ramp_gap
-        state.ramp_restart = False
-        step = signed40(profile.step)
-        limit = profile.b & GAP_MAX
-        following = gap + step
-        if step >= 0:
-            following = min(following, limit)
+        # the ramp gap holds the last gap, stepped and clamped by the table of this formation
+        if state.ramp_restart:
+            gap = profile.a & GAP_MAX
+        elif state.ramp_fresh:
+            gap = state.ramp_gap
         else:
-            following = max(following, limit)
-        state.ramp_gap = following & GAP_MAX
-        return gap
+            step = signed40(profile.step)
+            limit = profile.b & GAP_MAX
+            gap = state.ramp_gap + step
+            gap = min(gap, limit) if step >= 0 else max(gap, limit)
+        state.ramp_restart = False
+        state.ramp_fresh = False
+        state.ramp_gap = gap & GAP_MAX
+        return gap & GAP_MAX
     if kind == KIND_RANDOM:
         state.random_state = xorshift32(state.random_state)
         spread = ((state.random_state >> 16) * ((profile.b >> 24) & 0xFFFF)) << 8
@@ -458,7 +465,8 @@ class Emitter:
             remaining_at_choice = 0
             if port.sending is not None and port.sending.last_accept is None:
                 presenting = port.sending
-            elif port.slot is not None and cycle >= max(self.absolute(port.slot.due), port.slot.chosen + FIRST_BEAT_DELAY):
+            elif port.slot is not None and cycle >= max(port.slot.origin + port.slot.due,
+                                                         port.slot.chosen + FIRST_BEAT_DELAY):
                 port.sending = port.slot
                 port.slot = None
                 port.beat_index = 0
@@ -528,6 +536,10 @@ class Emitter:
             if may_choose:
                 candidates = [(offers[ch][1].due, ch) for ch in range(NUM_CHANNELS)
                               if offers[ch] is not None and port.credits[ch] > 0]
+                # stale offers of channels without credit compete only when no channel with credit offers
+                if not candidates:
+                    candidates = [(offers[ch][1].due, ch) for ch in range(NUM_CHANNELS)
+                                  if offers[ch] is not None and self._stale_candidate(offers[ch][1], cycle)]
                 if candidates:
                     _, channel = min(candidates)
                     source, cell = offers[channel]
@@ -625,6 +637,14 @@ class Emitter:
         placed = self.placements.get((port, cycle))
         return placed is None or placed == flow
 
+    def _stale_candidate(self, cell: TxCell, cycle: int) -> bool:
+        """A stale cell is chosen without credit from the third cycle after the write that made it stale."""
+        state = self.flows[cell.flow]
+        if cell.generation == state.generation:
+            return False
+        since = state.stale_since.get(cell.generation)
+        return since is not None and since <= cycle - STALE_CANDIDATE_DELAY
+
     def _choose(self, port: PortState, cell: TxCell, cycle: int, run_cycle: int, remaining: int) -> None:
         cell.chosen = cycle
         port.slot = cell
@@ -648,7 +668,8 @@ class Emitter:
 
     def _first_accept(self, cell: TxCell, cycle: int) -> None:
         cell.first_accept = cycle
-        slip = cycle - self.absolute(cell.due)
+        # a slip counts from the due cycle in the run of its own cell
+        slip = cycle - (cell.origin + cell.due)
         if slip < 0:
             self.violations.append(("early", cell))
         # a cell chosen before an entry write and accepted after it counts in the zeroed counters,
@@ -662,6 +683,8 @@ class Emitter:
     def _flow_write_now(self, cycle: int, flow: int, config: FlowConfig) -> None:
         state = self.flows[flow]
         had_cell = state.in_scheduler and self.running
+        # the cell in the scheduler is stale from the first write after its formation
+        state.stale_since.setdefault(state.generation, cycle)
         self.write_flow(flow, config)
         state.written_in = cycle
         if self._start_pending(cycle, flow):
