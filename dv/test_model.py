@@ -904,6 +904,36 @@ def test_same_cycle_ordered_by_port():
     assert analyzer.stats[3].reordered == 1
 
 
+def test_cells_classified_by_last_beat():
+    analyzer = make_analyzer(ports=2, flows=16)
+    # the long cell of port 0 starts first and ends last, so it is taken after both cells of port 1
+    long_cell = arrival(0, 10, 20, 2, length=256)
+    long_cell.last_cycle = 40
+    analyzer.process([long_cell, arrival(1, 12, 20, 0), arrival(1, 20, 20, 1)])
+    assert [verdict.seq for verdict in analyzer.verdicts] == [0, 1, 2]
+    assert analyzer.counters[1][RX_IN_ORDER] == 3
+    # latency still runs from the first beat
+    assert analyzer.verdicts[2].cycle == 10
+
+
+def test_same_last_beat_ordered_by_port():
+    analyzer = make_analyzer(ports=2, flows=16)
+    spread = arrival(0, 4, 3, 1, length=96)
+    spread.last_cycle = 11
+    analyzer.process([arrival(1, 10, 3, 0), spread])
+    assert [verdict.seq for verdict in analyzer.verdicts] == [1, 0]
+    assert analyzer.stats[3].reordered == 1
+
+
+def test_framer_keeps_the_last_beat_cycle():
+    framer = Framer(1)
+    beats = cellfmt.to_beats(cellfmt.encode_cell(1, 96, 0, 0))
+    for cycle, (tdata, tkeep, tlast) in zip((5, 9, 30), beats):
+        framer.beat(cycle, tdata, tkeep, tlast)
+    assert (framer.cells[0].cycle, framer.cells[0].last_cycle) == (5, 30)
+    assert Arrival(0, 7, beats).last_cycle == 9
+
+
 def test_histogram_bins():
     analyzer = make_analyzer()
     analyzer.hist_base[0] = 1000
@@ -921,6 +951,18 @@ def test_snapshot_before_cycle():
     frozen = analyzer.snapshot(cells, 30)
     assert frozen.stats[1].cells == 2
     assert analyzer.stats[1].cells == 5
+
+
+def test_snapshot_takes_cells_by_last_beat():
+    analyzer = make_analyzer()
+    cells = [arrival(0, 10, 1, 0), arrival(0, 20, 1, 1, length=128), arrival(0, 40, 1, 2)]
+    # the second cell ends in cycle 31 after idle cycles between its beats
+    cells[1].last_cycle = 31
+    analyzer.process(cells)
+    assert analyzer.snapshot(cells, 31).stats[1].cells == 1
+    assert analyzer.snapshot(cells, 32).stats[1].cells == 2
+    assert analyzer.snapshot(cells, 11).stats[1].cells == 0
+    assert analyzer.snapshot(cells, 12).stats[1].cells == 1
 
 
 # fabric

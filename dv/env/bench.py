@@ -1,5 +1,7 @@
 import logging
+import random
 from collections import deque
+from dataclasses import dataclass
 
 import cocotb
 from cocotb.clock import Clock
@@ -105,14 +107,29 @@ class TransmitMonitor:
             listener(record)
 
 
-class ReceiveDriver:
-    """Sends the fabric's deliveries into the receivers, one queue per port."""
+@dataclass
+class BeatGaps:
+    """Idle cycles that the receive driver leaves before a beat of a cell other than its first."""
+    chance: float = 0.0
+    longest: int = 0
+    seed: int = 1
 
-    def __init__(self, num_ports: int, queues):
+
+class ReceiveDriver:
+    """Sends the fabric's deliveries into the receivers, one queue per port.
+
+    A delivery with gaps of its own keeps tvalid low for that many cycles before each later beat,
+    and any other takes random gaps drawn from the bench's BeatGaps.
+    """
+
+    def __init__(self, num_ports: int, queues, gaps: BeatGaps = None):
         self.num_ports = num_ports
         self.queues = queues
+        self.gaps = gaps or BeatGaps()
+        self.random = random.Random(self.gaps.seed)
         self.current = [None] * num_ports
         self.index = [0] * num_ports
+        self.resume = [0] * num_ports
         self.valid = 0
         self.data = 0
         self.keep = 0
@@ -125,7 +142,7 @@ class ReceiveDriver:
                 self.current[port] = self.queues[port].popleft()
                 self.index[port] = 0
             delivery = self.current[port]
-            if delivery is None:
+            if delivery is None or cycle < self.resume[port]:
                 continue
             tdata, tkeep, tlast = delivery.beats[self.index[port]]
             valid |= 1 << port
@@ -138,8 +155,18 @@ class ReceiveDriver:
         for port in range(self.num_ports):
             if (self.valid >> port) & 1 and (ready >> port) & 1:
                 self.index[port] += 1
-                if self.index[port] == len(self.current[port].beats):
+                delivery = self.current[port]
+                if self.index[port] == len(delivery.beats):
                     self.current[port] = None
+                else:
+                    self.resume[port] = cycle + 1 + self.gap_before(delivery, self.index[port])
+
+    def gap_before(self, delivery, index):
+        if delivery.gaps is not None:
+            return delivery.gaps[index - 1]
+        if self.gaps.longest and self.random.random() < self.gaps.chance:
+            return self.random.randint(1, self.gaps.longest)
+        return 0
 
     def idle(self):
         return all(item is None for item in self.current) and not any(self.queues)
@@ -186,8 +213,9 @@ class CreditDriver:
 class Bench:
     """Clock, reset, the cycle loop and the stream agents around jtg_top."""
 
-    def __init__(self, dut, num_ports: int, flows_per_port: int, fabric=None):
+    def __init__(self, dut, num_ports: int, flows_per_port: int, fabric=None, beat_gaps: BeatGaps = None):
         self.dut = dut
+        self.beat_gaps = beat_gaps
         self.num_ports = num_ports
         self.flows_per_port = flows_per_port
         self.log = logging.getLogger("cocotb.bench")
@@ -218,7 +246,7 @@ class Bench:
         self.tx = TransmitMonitor(self.num_ports)
         self.tx.listeners.append(self._to_fabric)
         self.rx_queues = fabric.queues if fabric is not None else [deque() for _ in range(self.num_ports)]
-        self.rx = ReceiveDriver(self.num_ports, self.rx_queues)
+        self.rx = ReceiveDriver(self.num_ports, self.rx_queues, self.beat_gaps)
         self.credit = CreditDriver()
         self.framers = [Framer(port) for port in range(self.num_ports)]
         self.tready_trace = {}

@@ -10,7 +10,7 @@ from dv.model.fabric import Fabric, FabricSettings
 from dv.model.receive import Analyzer, HIST_BINS, NUM_PORT_COUNTERS
 from dv.model.timebase import Correction, TimeBase
 
-from .bench import CLOCK_NS, Bench, CycleWatchdog, INIT_CYCLES, value_of
+from .bench import CLOCK_NS, BeatGaps, Bench, CycleWatchdog, INIT_CYCLES, value_of
 from .registers import Registers
 from .regmap import RegisterMap
 from .scoreboard import Scoreboard
@@ -41,7 +41,8 @@ class JtgEnv(uvm_env):
         self.seed = ConfigDB().get(self, "", "SEED") if ConfigDB().exists(self, "", "SEED") else 1
         settings = ConfigDB().get(self, "", "FABRIC") if ConfigDB().exists(self, "", "FABRIC") else FabricSettings()
         self.fabric = Fabric(self.num_ports, self.window or 64, seed=self.seed, settings=settings)
-        self.bench = Bench(self.dut, self.num_ports, self.flows_per_port or 1, self.fabric)
+        gaps = ConfigDB().get(self, "", "BEAT_GAPS") if ConfigDB().exists(self, "", "BEAT_GAPS") else BeatGaps()
+        self.bench = Bench(self.dut, self.num_ports, self.flows_per_port or 1, self.fabric, gaps)
         self.scoreboard = Scoreboard("scoreboard", self)
         self.regs = Registers(self.bench, RegisterMap.load())
         logging.getLogger(f"cocotb.{self.dut._name}.s_axil").setLevel(logging.WARNING)
@@ -80,10 +81,13 @@ class JtgTest(uvm_test):
 
     CYCLE_LIMIT = 40_000
     FABRIC = FabricSettings()
+    # idle cycles inside received cells; none by default
+    BEAT_GAPS = BeatGaps()
     SEED = 1
 
     def build_phase(self):
         ConfigDB().set(None, "*", "FABRIC", self.FABRIC)
+        ConfigDB().set(None, "*", "BEAT_GAPS", self.BEAT_GAPS)
         ConfigDB().set(None, "*", "SEED", self.SEED)
         self.env = JtgEnv("env", self)
 

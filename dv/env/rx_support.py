@@ -80,8 +80,12 @@ class Injector:
         self.planned = []
 
     def cell(self, port: int, cycle: int, tag: int, seq: int, length: int = 64, latency: int = None,
-             damage=(), channel: int = 0, epoch: int = None) -> int:
-        """Queues one cell whose first beat is presented in cycle; returns the cycle after its last beat."""
+             damage=(), channel: int = 0, epoch: int = None, gaps=None) -> int:
+        """Queues one cell whose first beat is presented in cycle; returns the cycle after its last beat.
+
+        gaps gives the idle cycles before each beat after the first, one number for every such beat
+        or a list of them.
+        """
         if cycle < self.free[port]:
             raise ValueError(f"port {port}: a cell in cycle {cycle} overlaps the one before it")
         if self.bench.cycle is not None and cycle <= self.bench.cycle + 1:
@@ -100,17 +104,26 @@ class Injector:
             cell = with_length_field(cell, length + 2)
         beats = damaged_beats(cell, damage, self.random)
         bank = tag // self.flows_per_port
-        self.bench.rx_queues[port].append(Delivery(port, cycle, beats, tag, seq, tuple(damage), bank))
-        self.free[port] = cycle + len(beats)
-        self.planned.append((port, cycle, tag, seq, tuple(damage)))
+        if isinstance(gaps, int):
+            gaps = [gaps] * (len(beats) - 1)
+        gaps = tuple(gaps) if gaps is not None else (0,) * (len(beats) - 1)
+        if len(gaps) != len(beats) - 1:
+            raise ValueError(f"port {port}: {len(gaps)} gaps for a cell of {len(beats)} beats")
+        self.bench.rx_queues[port].append(Delivery(port, cycle, beats, tag, seq, tuple(damage), bank, gaps=gaps))
+        last = cycle + len(beats) - 1 + sum(gaps)
+        self.free[port] = last + 1
+        # the framer closes an overlong cell at its eighth beat, so only its start is checked
+        self.planned.append((port, cycle, tag, seq, tuple(damage), None if OVERLONG in damage else last))
         return self.free[port]
 
     def check_schedule(self, scoreboard) -> None:
-        """Every planned cell started in its cycle, so the receiver held tready high."""
+        """Every planned cell started and ended in its cycles, so the receiver held tready high."""
         seen = {(arrival.port, arrival.cycle) for arrival in self.bench.arrivals()}
-        late = [(port, cycle) for port, cycle, *_ in self.planned if (port, cycle) not in seen]
+        seen |= {(arrival.port, arrival.cycle, arrival.last_cycle) for arrival in self.bench.arrivals()}
+        late = [(port, cycle) for port, cycle, *_, last in self.planned
+                if ((port, cycle) if last is None else (port, cycle, last)) not in seen]
         for port, cycle in late[:5]:
-            scoreboard.error(f"port {port}: the cell planned for cycle {cycle} did not start then")
+            scoreboard.error(f"port {port}: the cell planned for cycle {cycle} did not start or end as planned")
         if late:
             scoreboard.error(f"{len(late)} of {len(self.planned)} injected cells were not accepted when presented")
 

@@ -49,6 +49,8 @@ class Delivery:
     actions: tuple = ()
     bank: int = None
     misroute_to: int = None
+    # idle cycles before each beat after the first, or none to leave them to the driver
+    gaps: tuple = None
 
 
 @dataclass

@@ -47,11 +47,22 @@ ERR_STALE = 10
 
 @dataclass
 class Arrival:
-    """A framed cell as the receiver saw it."""
+    """A framed cell as the receiver saw it.
+
+    cycle is that of the first beat, which gives the receive time. last_cycle is
+    the arrival cycle, that of the beat with tlast, or of the eighth beat of a
+    cell cut off there.
+    """
     port: int
     cycle: int
     beats: list
     overlong: bool = False
+    last_cycle: int = None
+
+    def __post_init__(self):
+        # a cell built without its last cycle took its beats back to back
+        if self.last_cycle is None:
+            self.last_cycle = self.cycle + len(self.beats) - 1
 
 
 @dataclass
@@ -135,12 +146,16 @@ class Framer:
             self.first_cycle = cycle
         self.beats.append((tdata, tkeep, bool(tlast)))
         if tlast:
-            self.cells.append(Arrival(self.port, self.first_cycle, self.beats))
+            self.cells.append(Arrival(self.port, self.first_cycle, self.beats, last_cycle=cycle))
             self.beats = []
         elif len(self.beats) == MAX_BEATS:
-            self.cells.append(Arrival(self.port, self.first_cycle, self.beats, overlong=True))
+            self.cells.append(Arrival(self.port, self.first_cycle, self.beats, overlong=True, last_cycle=cycle))
             self.beats = []
             self.discarding = True
+
+
+def classification_order(arrival: Arrival):
+    return arrival.last_cycle, arrival.port
 
 
 def framing_ok(arrival: Arrival, length: int) -> bool:
@@ -248,8 +263,8 @@ class Analyzer:
         return BEYOND, 0
 
     def process(self, arrivals) -> None:
-        """Every framed cell, any order: they are taken by first-beat cycle, then port."""
-        for arrival in sorted(arrivals, key=lambda item: (item.cycle, item.port)):
+        """Every framed cell, any order: they are taken by arrival cycle, then port."""
+        for arrival in sorted(arrivals, key=classification_order):
             self._count(arrival)
 
     def _count(self, arrival: Arrival) -> None:
@@ -302,8 +317,9 @@ class Analyzer:
     def clear(self, snapshot_busy: bool) -> bool:
         """A statistics clear, taken once every cell before it has been counted; returns whether it cleared.
 
-        A clear while a snapshot is busy, its firing cycle included, is refused
-        and sets ERR.TABLE.
+        A clear while a snapshot is busy, the cycle in which a snapshot fires and
+        is accepted included, is refused and sets ERR.TABLE. A refused snapshot
+        is never busy.
         """
         if snapshot_busy:
             self.errors |= 1 << ERR_TABLE
@@ -314,10 +330,10 @@ class Analyzer:
         return True
 
     def snapshot_taken(self, snapshot_busy: bool, clear_busy: bool) -> bool:
-        """Whether a snapshot firing now starts a copy.
+        """Whether a snapshot firing now starts a copy and sets SNAP_BUSY from its cycle on.
 
-        A snapshot while another is busy or while a clear is busy is refused
-        and sets ERR.SNAP_REFUSED.
+        A snapshot while another is busy or while a clear is busy is refused,
+        sets ERR.SNAP_REFUSED and never shows as busy.
         """
         if snapshot_busy or clear_busy:
             self.errors |= 1 << ERR_SNAP_REFUSED
@@ -358,8 +374,11 @@ class Analyzer:
     def snapshot(self, arrivals, cycle: int, emitter=None) -> "Analyzer":
         """Counters as a snapshot firing in cycle holds them.
 
-        This is exact within the misdelivery limit only. Beyond it, a LATE_MERGE
-        record applied after its flow was copied is missing from the snapshot.
+        Receive counters hold the cells whose arrival (last-beat) cycle is before
+        the snapshot, transmit counters the first beats accepted before it. This
+        is exact within the misdelivery limit only. Beyond it, a record applied
+        as LATE_MERGE after its flow was copied, or dropped as OVERRUN after the
+        snapshot, is missing from it.
         """
         frozen = Analyzer(self.num_ports, self.flows_per_port, self.window, self.timebase)
         frozen.rx_corr = list(self.rx_corr)
@@ -367,7 +386,7 @@ class Analyzer:
         frozen.hist_shift = list(self.hist_shift)
         for flow, next_seq in self.initial_sequence.items():
             frozen.write_rx_flow(flow, next_seq)
-        frozen.process([arrival for arrival in arrivals if arrival.cycle < cycle])
+        frozen.process([arrival for arrival in arrivals if arrival.last_cycle < cycle])
         if emitter is not None:
             frozen.add_transmit(emitter, before=cycle)
         return frozen
