@@ -1,5 +1,6 @@
 import pyuvm
 
+from dv.env.bench import BeatGaps
 from dv.env.jtg_env import JtgTest
 from dv.model import fabric as fab
 from dv.model.emission import FlowConfig, KIND_ON_OFF, Profile, cycles
@@ -23,6 +24,7 @@ class EveryClassThroughTheFabric(JtgTest):
     CYCLE_LIMIT = 30_000
     FABRIC = FabricSettings(delay=10, jitter=0, credit_delay=6, drop=0.02, duplicate=0.03, reorder=0.04,
                             reorder_depth=5, flip_payload=0.02, misroute=0.02, misdelivery_budget=4)
+    BEAT_GAPS = BeatGaps(chance=0.25, longest=12, seed=11)
     SEED = 11
 
     def plan(self):
@@ -78,6 +80,8 @@ class EveryClassThroughTheFabric(JtgTest):
         for wanted in (IN_ORDER, REORDERED, DUPLICATE, BEYOND):
             self.scoreboard.expect(wanted in classes, f"no {wanted} cell reached the receiver")
         self.scoreboard.expect({"header", "framing"} <= kinds, f"error classes seen {kinds}")
+        spread = [arrival for arrival in self.bench.arrivals() if arrival.last_cycle - arrival.cycle >= 12]
+        self.scoreboard.expect(len(spread) >= 20, f"only {len(spread)} cells spread over 12 cycles or more")
         misdelivered = [verdict for verdict in analyzer.verdicts if verdict.misdelivered]
         self.scoreboard.expect(len(misdelivered) >= 5, f"{len(misdelivered)} misdelivered cells")
         self.scoreboard.expect(analyzer.counters[0][HEADER_ERROR] >= 1 and analyzer.counters[0][FRAMING_ERROR] >= 3,

@@ -7,6 +7,7 @@ from dv.env.rx_support import (
     Injector, check_errors, check_every_cell_classified, check_port_counters, check_receive_flows,
     misdelivery_peaks, read_port_counters, sequence_add,
 )
+from dv.model.cell import beat_count
 from dv.model.fabric import MISDELIVERY_LIMIT
 from dv.model.receive import BEYOND, DUPLICATE, IN_ORDER, NUM_PORT_COUNTERS, REORDERED, SAT32
 
@@ -39,10 +40,11 @@ class Script:
         self.last[tag] = 0
         self.lost[tag] = lost
 
-    def put(self, port, cycle, tag, offset, klass, length=64) -> int:
+    def put(self, port, cycle, tag, offset, klass, length=64, gaps=None) -> int:
         seq = sequence_add(self.initial[tag], offset)
-        end = self.injector.cell(port, cycle, tag, seq, length)
-        self.expected.setdefault(tag, []).append((cycle, port, seq, klass))
+        end = self.injector.cell(port, cycle, tag, seq, length, gaps=gaps)
+        # the checker takes cells by the cycle of their last beat
+        self.expected.setdefault(tag, []).append((end - 1, port, seq, klass))
         self.last[tag] = max(self.last[tag], offset)
         return end
 
@@ -331,3 +333,186 @@ class SnapshotOfSaturatedLost(LostSaturates):
         await self.check_live(port, tag, neighbour)
         err = await regs.read("ERR")
         board.expect(err & regs.map.mask("ERR", "SNAP_DONE"), f"ERR {err:#x} without SNAP_DONE")
+
+
+def classification_rank(cells):
+    """Offsets of (port, cycle, tag, length, gaps) cells, numbered per flow in the order the checker takes them."""
+    ends = [cycle + beat_count(length) - 1 + (sum(gaps) if gaps else 0) for _, cycle, _, length, gaps in cells]
+    offsets = {}
+    numbered = [None] * len(cells)
+    for index in sorted(range(len(cells)), key=lambda index: (ends[index], cells[index][0])):
+        tag = cells[index][2]
+        numbered[index] = offsets.get(tag, 0)
+        offsets[tag] = numbered[index] + 1
+    return numbered
+
+
+def first_beat_order_differs(cells, tag) -> bool:
+    """Whether the flow's cells taken by first beat would come in another order than by last beat."""
+    offsets = classification_rank(cells)
+    ranked = sorted((cycle, port, offset) for (port, cycle, flow, _, _), offset in zip(cells, offsets) if flow == tag)
+    return [offset for *_, offset in ranked] != sorted(offset for *_, offset in ranked)
+
+
+class SpreadCells(JtgTest):
+    """Injected cells whose beats are spread by idle cycles, numbered in the order the checker takes them."""
+
+    CYCLE_LIMIT = 30_000
+
+    def place(self, cells):
+        """Injects the cells in cycle order per port, each numbered to arrive in order at its flow."""
+        script = self.script
+        for tag in {cell[2] for cell in cells}:
+            if tag not in script.initial:
+                script.flow(tag, 0, 0)
+        offsets = classification_rank(cells)
+        for (port, cycle, tag, length, gaps), offset in sorted(zip(cells, offsets), key=lambda item: item[0][:2]):
+            script.put(port, cycle, tag, offset, IN_ORDER, length, gaps)
+        self.sent = script.sent()
+
+    async def begin(self):
+        env = self.env
+        await self.wait_init()
+        for port in range(env.num_ports):
+            await self.set_histogram(port, 0, 20)
+        self.injector = Injector(self.bench, env.timebase, env.flows_per_port, seed=self.SEED)
+        self.script = Script(self.injector, random.Random(self.SEED))
+
+    async def check_live(self):
+        env = self.env
+        board = self.scoreboard
+        self.injector.check_schedule(board)
+        peaks = misdelivery_peaks(self.bench.arrivals(), env.num_ports, env.flows_per_port)
+        board.expect(max(peaks) <= MISDELIVERY_LIMIT, f"stimulus breaks the misdelivery limit: {peaks}")
+        self.script.check_model(env.analyzer, board)
+        await check_receive_flows(self, sorted(self.sent), self.sent)
+        values = await read_port_counters(self.regs, env.num_ports)
+        check_port_counters(board, values, env.analyzer)
+        check_every_cell_classified(board, values)
+        await self.check_histograms()
+        await check_errors(self)
+
+
+@pyuvm.test()
+class SpreadCellsBesideMisdelivery(SpreadCells):
+    """Misdelivered 248-byte cells with nine idle cycles before each later beat, between own cells of both banks."""
+
+    SEED = 45
+    ROUNDS = 40
+    SPREAD_GAP = 9
+    HOME_RUN = 9
+
+    async def scenario(self):
+        await self.begin()
+        per_port = self.env.flows_per_port
+        shared = per_port + 9
+        bank_one = [shared, per_port + 10, per_port + 11]
+        home = [4, 5, 6]
+
+        # port 0 misdelivers one cell in ten, port 1 sends its own bank back to back
+        start = self.cycle + 40
+        cells = []
+        cycle = start
+        for _ in range(self.ROUNDS):
+            cells.append((0, cycle, shared, 248, [self.SPREAD_GAP] * 7))
+            cycle += 8 + 7 * self.SPREAD_GAP
+            for index in range(self.HOME_RUN):
+                cells.append((0, cycle, home[index % len(home)], 64, None))
+                cycle += 2
+        cells += [(1, slot, bank_one[(slot - start) // 2 % len(bank_one)], 64, None) for slot in range(start, cycle, 2)]
+        self.scoreboard.expect(first_beat_order_differs(cells, shared),
+                               "stimulus: the shared flow's first beats come in the order of its last beats")
+        self.place(cells)
+
+        await self.drain()
+        self.replay()
+        await self.check_live()
+
+
+@pyuvm.test()
+class LongCellsOfTheOwnBank(SpreadCells):
+    """Own cells of port 0 whose last beat comes 11 to 20 cycles after the first, with misdelivered cells of the same flow."""
+
+    SEED = 47
+    # (length, idle cycles before each later beat)
+    SPANS = ((256, [0] * 6 + [4]), (256, [0] * 6 + [5]), (128, [3, 3, 3]), (64, [19]))
+    OFFSETS = (1, 4, 9, 13)
+    TRIAL = 40
+
+    async def scenario(self):
+        await self.begin()
+        per_port = self.env.flows_per_port
+        own = 7
+        neighbour = 8
+        visitor_home = per_port + 20
+
+        start = self.cycle + 40
+        cells = []
+        trial = start
+        for length, gaps in self.SPANS:
+            for offset in self.OFFSETS:
+                end = trial + beat_count(length) + sum(gaps)
+                cells.append((0, trial, own, length, gaps))
+                cells.append((0, end, neighbour, 64, None))
+                cells.append((0, end + 2, own, 64, None))
+                misdelivered = trial + offset
+                slots = [cycle for cycle in range(trial, trial + self.TRIAL, 2)
+                         if not misdelivered - 1 <= cycle <= misdelivered + 1]
+                cells.append((1, misdelivered, own, 64, None))
+                cells += [(1, cycle, visitor_home, 64, None) for cycle in slots]
+                trial += self.TRIAL
+        self.scoreboard.expect(first_beat_order_differs(cells, own),
+                               "stimulus: the own flow's first beats come in the order of its last beats")
+        self.place(cells)
+
+        await self.drain()
+        self.replay()
+        await self.check_live()
+
+
+@pyuvm.test()
+class SnapshotInsideASpreadCell(SpreadCells):
+    """A snapshot fires between the first and the last beat of cells with idle cycles between their beats."""
+
+    SEED = 49
+    SNAP_LEAD = 300
+
+    async def scenario(self):
+        env = self.env
+        board = self.scoreboard
+        regs = self.regs
+        await self.begin()
+        per_port = env.flows_per_port
+        near = 12
+        far = per_port + 12
+
+        time = env.timebase.time(self.cycle + self.SNAP_LEAD)
+        await regs.write64("SNAP_TIME_LO", time)
+        armed = await regs.control("ARM_SNAPSHOT")
+        p = env.timebase.fire_cycle(armed, time)
+
+        # cells ending just before p, in p and after it, some of them begun well before p
+        cells = [(0, p - 60, near, 64, None), (0, p - 30, near, 96, None),
+                 (0, p - 20, near, 128, [4, 4, 4]), (0, p - 4, near, 256, [2] * 7), (0, p + 18, near, 64, None),
+                 (1, p - 40, far, 64, None), (1, p - 30, near, 64, [12]), (1, p - 16, near, 64, [4]),
+                 (1, p - 9, far, 96, [4, 3]), (1, p + 1, far, 64, None), (1, p + 4, near, 128, [1, 0, 2])]
+        if env.num_ports > 2:
+            cells += [(2, p - 7, 2 * per_port + 3, 64, [6]), (3, p - 1, 3 * per_port + 3, 64, [3])]
+        self.place(cells)
+
+        await self.drain()
+        await regs.wait_status_clear("SNAP_BUSY")
+        self.replay()
+        arrivals = self.bench.arrivals()
+        across = [arrival for arrival in arrivals if arrival.cycle < p <= arrival.last_cycle]
+        board.notes.append(f"snapshot fired in cycle {p}, {len(across)} cells across it")
+        board.expect(len(across) >= 2, f"stimulus: only {len(across)} cells begin before and end after {p}")
+        frozen = env.analyzer.snapshot(arrivals, p)
+        for tag in sorted(self.sent):
+            board.check_flow_stats(tag, await regs.table_read("STATS_SNAP", tag), frozen, "snapshot")
+        values = await read_port_counters(regs, env.num_ports, "PORT_SNAP")
+        check_port_counters(board, values, frozen, "snapshot")
+        await self.check_histograms("HIST_SNAP", frozen)
+        err = await regs.read("ERR")
+        board.expect(err & regs.map.mask("ERR", "SNAP_DONE"), f"ERR {err:#x} without SNAP_DONE")
+        await self.check_live()

@@ -46,8 +46,8 @@ class SnapshotBetweenUpdates(JtgTest):
         per_port = self.env.flows_per_port
         flow = self.boundary_tag
         cells = [(0, cycle, flow, 64, ()) for cycle in range(p - 40, p + 80, 2)]
-        # the cell of p - 1 ends after p
-        cells += [(1, p - 7, per_port + 2, 64, (FLIP_HEADER,)), (1, p - 3, flow, 64, ()), (1, p - 1, flow, 96, ()),
+        # the cell of p - 2 ends in p, so it is left out
+        cells += [(1, p - 7, per_port + 2, 64, (FLIP_HEADER,)), (1, p - 4, flow, 64, ()), (1, p - 2, flow, 96, ()),
                   (1, p + 2, flow, 64, ()), (1, p + 5, per_port + 2, 64, (BAD_KEEP,))]
         if ports >= 8:
             cells += [(2, p - 1, flow, 64, ()), (3, p, flow, 64, ()), (3, p + 3, flow, 64, ())]
@@ -74,10 +74,10 @@ class SnapshotBetweenUpdates(JtgTest):
                     cursor += beat_count(length) + self.random.choice((0, 0, 0, 1, 3))
                 cursor = max(cursor, stop + beats)
 
-        # numbered in the order the checker takes them, so every flow is in order
+        # numbered in the order the checker takes them, by last beat, so every flow is in order
         seq = {}
         numbered = []
-        for port, cycle, tag, length, damage in sorted(items, key=lambda item: (item[1], item[0])):
+        for port, cycle, tag, length, damage in sorted(items, key=lambda item: (item[1] + beat_count(item[3]), item[0])):
             numbered.append((port, cycle, tag, seq.get(tag, 0), length, damage))
             seq[tag] = seq.get(tag, 0) + 1
         for port, cycle, tag, number, length, damage in sorted(numbered, key=lambda item: (item[0], item[1])):
