@@ -63,7 +63,10 @@ not exist.
      - Clock, reset, cycle loop, ``tready`` patterns, receive and credit
        drivers, transmit and receive monitors, cycle watchdog. It can assert
        ``rst_ni`` in the middle of a cycle and number cycles again from the
-       release.
+       release. The receive driver can hold ``tvalid`` low between the beats
+       of a cell, for the idle cycles that the injector gives a cell or for
+       random ones drawn by the test's ``BEAT_GAPS`` setting (none by
+       default).
    * - ``CycleAxiLite``
      - AXI4-Lite master driven from the cycle loop, for tests that present a
        register access in a chosen cycle or hold a response back. It takes the
@@ -205,6 +208,12 @@ parameter range below names the other sets. ``test_top_rx_classes`` sends
    * - Misdelivery within the limit, aligned bursts, eight ports at line rate
      - ``test_misdelivered_counts_at_arrival_and_bank``
      - ``test_top_classes``, ``test_top_rx_misdelivery``
+   * - Idle cycles between the beats of received cells, classification by
+       the cycle of the last beat, then by port
+     - ``test_cells_classified_by_last_beat``,
+       ``test_same_last_beat_ordered_by_port``,
+       ``test_framer_keeps_the_last_beat_cycle``
+     - ``test_top_rx_corners``, ``test_top_classes``
    * - Latency with corrections and epoch correction, stale cells, histograms
      - ``test_latency_epoch_correction``, ``test_unapplied_steps_count_zero``,
        ``test_stale_epoch_and_clamp``, ``test_histogram_bins``
@@ -226,8 +235,12 @@ parameter range below names the other sets. ``test_top_rx_classes`` sends
      - ``test_second_run_continues_the_sequence``
      - ``test_top_time_steps``
    * - Snapshot contents, ``SNAP_DONE`` and ``SNAP_REFUSED``
-     - ``test_snapshot_before_cycle``
-     - ``test_top_snapshot``, ``test_top_rx_snapshot``
+     - ``test_snapshot_before_cycle``,
+       ``test_snapshot_takes_cells_by_last_beat``
+     - ``test_top_snapshot``, ``test_top_rx_snapshot``, ``test_top_rx_corners``
+   * - ``STATUS`` in the firing cycle of a snapshot refused during a clear
+     -
+     - ``test_top_clear_snapshot``
    * - Writes to read-only tables, statistics clear, run cycle readout
      -
      - ``test_top_cov_tables``
@@ -608,6 +621,39 @@ Corner cases
      - ``test_top_snapshot`` fires a snapshot while one flow receives a cell
        every other cycle, so its counters are being updated in the snapshot
        cycle. A second snapshot fires during the copy and must be refused.
+       In ``test_top_rx_snapshot`` a 96-byte cell of the boundary flow runs
+       from ``p - 2`` to ``p`` and must be left out of the snapshot.
+   * - Misdelivered cells with idle cycles between their beats among own
+       cells sent back to back
+     - In ``SpreadCellsBesideMisdelivery`` of ``test_top_rx_corners`` port 0
+       sends 248-byte cells of a bank 1 flow with nine idle cycles before
+       each beat after the first, each followed by nine 64-byte cells of bank
+       0, so one cell in ten is misdelivered. Port 1 sends 64-byte cells of
+       bank 1 back to back, the spread flow among them. Every cell is numbered
+       in the order of its last beat, so the model must find every cell in
+       order, and the stimulus must hold cells of the spread flow whose first
+       beats come in another order. Flow statistics, windows, port counters
+       and histograms must equal the model, and ``LATE_MERGE``, ``OVERRUN``
+       and their ``ERR`` bits must stay clear.
+   * - Own cells whose last beat comes 11 or more cycles after the first
+     - In ``LongCellsOfTheOwnBank`` of ``test_top_rx_corners`` port 0 sends
+       cells of its own bank whose last beat comes 11, 12 or 20 cycles after
+       the first (8 beats with 4 or 5 idle cycles before the last, 4 beats
+       with 3 before each, and 2 beats 20 cycles apart), each followed by two
+       cells. Port 1 misdelivers one cell of the same flow 1, 4, 9 or 13
+       cycles after the first beat of each long cell and otherwise sends its
+       own cells. The checks are those of the case above.
+   * - A snapshot firing inside a cell with idle cycles between its beats
+     - ``SnapshotInsideASpreadCell`` of ``test_top_rx_corners`` fires a
+       snapshot in cycle ``p`` while cells with idle cycles between their
+       beats end just before ``p``, in ``p`` and well after it. At least two
+       cells must begin before ``p`` and end in or after it, and the snapshot
+       must hold none of them. The snapshot and live statistics of every flow,
+       the port counters and the histograms must equal the model.
+   * - Random idle cycles inside received cells under fabric impairments
+     - ``test_top_classes`` holds ``tvalid`` low before a beat after the first
+       with a chance of 0.25, for 1 to 12 cycles. At least 20 cells must span
+       12 cycles or more from first to last beat.
    * - A checker queue popped in every cycle down to its last entry
      - The queue proof shows a head in the cycle after every pop that leaves
        an entry (``QueueHeadAfterPop``), and the same property is bound into
@@ -674,6 +720,17 @@ Corner cases
        is refused and leaves the snapshot equal to the model, and the later
        one empties the live counters. ``test_top_clear_snapshot`` checks the
        same through the registers, with ``ERR.TABLE`` against the model.
+   * - A snapshot firing during a statistics clear
+     - In ``SnapshotFiringDuringAClear`` of ``test_top_clear_snapshot`` a
+       clear has ``BVALID`` in cycle ``b`` and a snapshot fires in ``b + 1``,
+       ``b + 2``, ``b + 3``, ``b + 4``, ``b + 9`` or ``b + 17``. Twice more a
+       single ``CONTROL`` write arms the snapshot and clears, with a snapshot
+       time already passed, so it fires in ``b + 2``. A ``STATUS`` read
+       accepted in the firing cycle must return ``INIT_DONE`` and
+       ``CLEAR_BUSY`` only (0x101), and a read after it must still find
+       ``CLEAR_BUSY`` set. ``SNAP_BUSY`` must never be read set afterwards,
+       ``ERR`` must hold ``SNAP_REFUSED`` without ``SNAP_DONE`` or ``TABLE``,
+       and the snapshot tables must stay as the sweep left them.
    * - One statistics sub-bank saturated by updates
      - ``test_saturated_sub_bank`` of ``test_stats`` sends runs of 800 updates
        to the flows of one sub-bank with 54 idle cycles between them, reads
