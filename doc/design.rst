@@ -1327,6 +1327,51 @@ add as a ripple chain and folds a sum pair that is selected ahead of the
 registers back into one 64-bit chain, which does not fit behind the time base's
 output delay.
 
+Receive path
+------------
+
+Each port has a verifier (``jtg_verifier``) and a checker bank
+(``jtg_checker``). The misdelivered records of every port pass through one slow
+path (``jtg_slowpath``) to the bank of their flow, and each bank merges them with
+its own records in arrival order.
+
+Record timing
+~~~~~~~~~~~~~
+
+The verifier registers every accepted beat together with the time word of its
+cycle. The framer ends a cell on the beat with ``tlast``, or on the eighth beat
+when ``tlast`` is missing, and the cell's arrival cycle is the cycle of that
+beat, taken from the input register in the cycle the cell ends. Idle cycles
+between beats only stall the framer, the CRC and the payload reference, because
+each of them advances on a live beat. The first beat loads the header context
+and starts the latency stage with its own time word.
+
+The end of a cell enters a four-stage pipeline that compares the CRC and
+collects the bit-error count, and the record and the port event are registered
+after it. Both are therefore presented exactly ``RecordDelay`` (6) cycles after
+the arrival cycle for any beat timing, and header and framing errors leave the
+verifier at the same delay. The latency stage holds its result from four cycles
+after a first beat until four cycles after the next one. A cell read at its end
+plus four is inside that window however far apart its beats are, because the
+next first beat comes after the end. A classified cell has at least two beats,
+so a port presents at most one record every two cycles, in arrival order.
+
+Merge order
+~~~~~~~~~~~
+
+Records are ordered on a key of the low 11 bits of the arrival cycle and the
+arrival port. The slow path stages the misdelivered records of each port and
+moves the oldest staged record when no port can still deliver an older one. A
+port with an empty stage stands in with its watermark, the cycle after the
+arrival cycle of its last record, raised to a floor of ``RecordLatency - 1``
+cycles before the next cycle. Watermark and floor are correct as long as every
+record reaches the slow path at most ``RecordLatency`` (16) cycles after its
+arrival cycle and the records of a port come in arrival order. The verifier's fixed
+delay gives both, and a static assertion keeps ``RecordDelay`` within
+``RecordLatency``. The checker bank releases an own record ``MergeDelay`` (64)
+cycles after its arrival cycle and a slow record from the same due on, the
+smaller key first.
+
 Statistics
 ----------
 
@@ -1412,7 +1457,7 @@ Snapshot copy
 
 The snapshot is kept by copy on first touch. Each flow has an epoch bit and the
 bank has one, which flips when the snapshot fires in cycle ``p``. An update
-carries the cycle in which the first beat of its cell arrived, and the unit
+carries the arrival cycle of its cell, the cycle of the last beat, and the unit
 marks it as from after the boundary when that cycle is ``p`` or later. An
 update copies when it is from after the boundary and its flow's bit differs
 from the bank's. It then writes the old value into the snapshot RAM in stage 4.
@@ -1444,14 +1489,28 @@ group, each when its own input passes the boundary:
      - Copied
    * - Transmit counters
      - In the cycle after ``p``, with the events that reached the unit in ``p``
-   * - Histogram, class, overrun and late-merge counters
+   * - Histogram and class counters
      - When the first update from after the boundary reaches the histogram's
        counting stage, or 512 cycles after ``p``
    * - Header, framing, CRC, stale, misdelivered and received-cell counters
      - When the first arrival event from after the boundary reaches the unit, or
        512 cycles after ``p``
+   * - Overrun and late-merge counters
+     - At the end of ``p``, with the counts that reached the unit before ``p``
 
-``SNAP_BUSY`` drops when every group and every sub-bank has its copy.
+Every arrival event carries the cell's arrival cycle, so a header or framing
+error falls on the same side of the boundary as a classified cell of that
+cycle. The overrun and late-merge counters move only beyond the misdelivery
+limit and are copied at once, so no record of an arrival cycle from ``p`` on
+is counted in them.
+
+A firing is accepted when no bank is copying and no bank clears. Every bank
+takes this decision from the same OR of those flags. ``SNAP_BUSY`` is the OR of
+the banks' busy outputs, each of which is the bank's copy flag or the accepted
+firing of the cycle, so a refused firing never shows as busy. A clear whose
+``BVALID`` falls in the firing cycle is refused when that firing is accepted,
+and a refused firing refuses no clear. ``SNAP_BUSY`` drops when every group and
+every sub-bank has its copy.
 
 A live read port serves an update in stage 0 first, then a live table read,
 then the sweep. Snapshot table reads use the snapshot RAM's read port, which
@@ -1541,10 +1600,10 @@ meet a flow whose update still waits:
 * A live table read returns the counters without the waiting update, so that
   cell falls wholly after the read, as the specification requires. The checker
   and the queue together hold an update at most 56 cycles past its due time
-  (52 entries at 15 updates in 16 cycles). The unit's share of the 160-cycle
-  visibility bound is then 125 cycles from the checker's arrival (64 due, 56
-  queued and 5 in the pipeline), which leaves 35 cycles for the verifier, the
-  slow path and the checker's own pipeline.
+  (52 entries at 15 updates in 16 cycles). The due is counted from the arrival
+  cycle, which is the cycle of the last beat, so the 160-cycle visibility bound
+  takes 125 cycles from the last beat (64 due, 56 queued and 5 in the
+  pipeline), which leaves 35 cycles for the checker's own pipeline.
 * The sweep must not copy a row before an update from before the boundary has
   reached it. The sweep therefore also waits until the queue is empty or its
   head is an update from after the boundary. The queue keeps arrival order,

@@ -520,8 +520,11 @@ Verifier
 ~~~~~~~~
 
 The receiver frames cells by ``tlast`` and never deasserts ``tready`` after cycle
-1,024. Each cell that reaches a receiver falls into exactly one of these classes,
-the first that applies:
+1,024. The beats of a cell can be separated by any number of idle cycles. The
+arrival cycle of a cell is the cycle of its last beat, which is the beat with
+``tlast``, or the eighth beat of a cell cut off after 8 beats. Each cell that
+reaches a receiver falls into exactly one of these classes, the first that
+applies:
 
 #. Header error: the header check fails, or the tag is at or above
    ``NUM_PORTS * FLOWS_PER_PORT``.
@@ -530,8 +533,8 @@ the first that applies:
    runs past 8 beats without ``tlast`` (the rest up to ``tlast`` is discarded).
 #. Classified: the cell goes to the sequence checker of its flow's bank.
 
-Header and framing errors are counted at the arrival port and touch no flow. For a
-classified cell the verifier also finds:
+Header and framing errors are counted at the arrival port in the cell's arrival
+cycle and touch no flow. For a classified cell the verifier also finds:
 
 * the CRC-32 status (a mismatch counts ``CRC_ERROR`` at the arrival port),
 * the payload bit errors, the number of bits of bytes 32 to ``L - 5`` that differ
@@ -555,9 +558,10 @@ Sequence checker
 
 Each receive flow has a 32-bit next-expected sequence ``next`` and a ``WINDOW``-bit
 bitmap in which bit ``i`` stands for sequence ``next - 1 - i``. Cells of a bank are
-classified in order of their first-beat cycle, and cells of one cycle in order of
-arrival port. For an arrival with sequence ``s``, ``d = s - next`` as a signed 32-bit
-value:
+classified in order of their arrival cycle, and cells of one arrival cycle in order
+of arrival port. A cell with idle cycles between its beats can therefore be
+classified after a cell of another port whose first beat came later. For an
+arrival with sequence ``s``, ``d = s - next`` as a signed 32-bit value:
 
 .. list-table::
    :header-rows: 1
@@ -671,14 +675,23 @@ Snapshot
 ~~~~~~~~
 
 A snapshot fires in cycle ``p``. It holds every flow counter, histogram bin and
-port counter exactly as they are once every cell whose first beat was accepted
-before ``p`` has been counted and no later one. ``SNAP_BUSY`` is set from ``p`` until
-the copy is complete, at least 64 and at most 4,096 cycles later, and
-``ERR.SNAP_DONE`` is then set.
+receive port counter exactly as they are once every cell whose arrival cycle is
+before ``p`` has been counted and no later one. The rule is the same for the
+counters at the arrival port, header and framing errors included, and for those
+at the bank. The transmit cell and byte counters hold the cells whose first beat
+was accepted before ``p``. ``SNAP_BUSY`` is set from ``p`` until the copy is
+complete, at least 64 and at most 4,096 cycles later, and ``ERR.SNAP_DONE`` is
+then set.
+
 A snapshot firing while ``SNAP_BUSY`` or ``CLEAR_BUSY`` is set is refused with
-``ERR.SNAP_REFUSED``, and the copy or clear in progress continues. Beyond the
-misdelivery limit, a cell applied as ``LATE_MERGE`` after its flow has been copied
-is missing from the snapshot, although its first beat was accepted before ``p``. Snapshot tables are read through the indirect path.
+``ERR.SNAP_REFUSED``. It starts no copy and does not set ``SNAP_BUSY``, not even in
+``p``, and the copy or clear in progress continues.
+
+Beyond the misdelivery limit a cell whose arrival cycle is ``p`` or later is still
+never in the snapshot, but a cell of an earlier arrival cycle can be missing from
+the counters of its bank. Examples are a cell applied as ``LATE_MERGE`` after its
+flow has been copied and a cell whose record is dropped as ``OVERRUN`` after
+``p``. Snapshot tables are read through the indirect path.
 
 Register map
 ------------
@@ -980,6 +993,6 @@ after it. ``CONTROL`` bit 4 clears every live counter, bin and port counter bank
 bank in free slots (``CLEAR_BUSY``). A cell counted before a flow is cleared is lost
 from the counters, one counted after it stays. The clear starts in the cycle in
 which ``BVALID`` of its write is first asserted. If ``SNAP_BUSY`` is set in that
-cycle, including the cycle in which a snapshot fires, the clear is refused. It
-then sets ``ERR.TABLE`` and changes no counter, so software clears the statistics
-only after ``SNAP_BUSY`` has dropped.
+cycle, including the cycle in which a snapshot fires and is accepted, the clear is
+refused. It then sets ``ERR.TABLE`` and changes no counter, so software clears the
+statistics only after ``SNAP_BUSY`` has dropped.
