@@ -1469,6 +1469,11 @@ copies nor sets the bit, even when it reaches the unit long after ``p``. Wipe
 steps never copy, because a snapshot is refused while any bank clears, and a
 clear is refused while a snapshot is busy.
 
+The initialization is not a clear, so a snapshot that fires during it is
+accepted. Its sweep is held until the initialization has ended, and the
+initialization keeps the histogram and port snapshot registers at their
+initial values, so the snapshot holds the initial value of every counter.
+
 The bank has settled once its first update from after the boundary has arrived,
 or 512 cycles after ``p``. Once it has settled and no update from before the
 boundary is in the queue or the pipeline, the sweep walks the rows of every

@@ -522,9 +522,11 @@ Verifier
 The receiver frames cells by ``tlast`` and never deasserts ``tready`` after cycle
 1,024. The beats of a cell can be separated by any number of idle cycles. The
 arrival cycle of a cell is the cycle of its last beat, which is the beat with
-``tlast``, or the eighth beat of a cell cut off after 8 beats. Each cell that
-reaches a receiver falls into exactly one of these classes, the first that
-applies:
+``tlast``, or the eighth beat of a cell cut off after 8 beats. After a reset the
+receiver takes the first beat it accepts as the first beat of a cell, so the rest
+of a cell cut short by the reset, if the fabric still sends it, is framed as a
+cell of its own. Each cell that reaches a receiver falls into exactly one of these
+classes, the first that applies:
 
 #. Header error: the header check fails, or the tag is at or above
    ``NUM_PORTS * FLOWS_PER_PORT``.
