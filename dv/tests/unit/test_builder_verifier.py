@@ -21,8 +21,9 @@ SOURCES = [
     "rtl/jtg_verifier_latency.sv",
     "rtl/jtg_verifier.sv",
     "dv/tests/unit/jtg_builder_verifier_harness.sv",
+    "formal/jtg_verifier_props.sv",
 ]
-INCLUDES = ["rtl"]
+INCLUDES = ["rtl", "formal"]
 PARAMETER_SETS = [
     dict(PORT=0, NUM_PORTS=2, FLOWS_PER_PORT=64),
     dict(PORT=3, NUM_PORTS=4, FLOWS_PER_PORT=256),
@@ -41,6 +42,7 @@ INC = 0x0002_9AAA  # integer part of the reset increment
 DUE_LIMIT_LEAD = 3  # lead of the builder's due limit copy
 TX_CORR_DELAY = 2  # cycles from tx_corr_i to the stamp it enters
 BIT_ERROR_BITS = 11
+RECORD_DELAY = 6  # cycles from a cell's arrival cycle to its record and event
 
 # packed layouts, most significant field first
 RECORD_FIELDS = [
@@ -466,7 +468,8 @@ class Bench:
         return results
 
     def reference_cell(self, beats, overlong):
-        arrival = beats[0][0]
+        first_cycle = beats[0][0]
+        arrival = beats[-1][0]
         first = beats[0][1].to_bytes(BEAT_BYTES, "little")
         tag = int.from_bytes(first[0:2], "little")
         length = int.from_bytes(first[2:4], "little")
@@ -494,7 +497,7 @@ class Bench:
         crc_ok = zlib.crc32(body[: length - 4]) == int.from_bytes(body[length - 4 : length], "little")
         reference = prbs_payload(tag, seq, length - 36)
         errors = sum(popcount(a ^ b) for a, b in zip(body[32 : length - 4], reference))
-        time = self.times[arrival]
+        time = self.times[first_cycle]
         distance = (time.epoch - epoch) & MASK8
         stale = distance >= 4
         latency = None
@@ -517,12 +520,15 @@ class Bench:
         assert len(self.events) == len(expected), (len(self.events), len(expected))
         records = iter(self.records)
         last_record_cycle = None
-        for index, ((_, event), (expected_event, expected_record)) in enumerate(
+        for index, ((event_cycle, event), (expected_event, expected_record)) in enumerate(
                 zip(self.events, expected)):
             assert event == expected_event, (index, event, expected_event)
+            arrival = expected_event["arrival_cycle"]
+            assert event_cycle == arrival + RECORD_DELAY, (index, event_cycle, arrival)
             if expected_record is None:
                 continue
             cycle, record = next(records)
+            assert cycle == arrival + RECORD_DELAY, (index, cycle, arrival)
             if last_record_cycle is not None:
                 assert cycle - last_record_cycle >= 2, (index, cycle)
             last_record_cycle = cycle
@@ -758,6 +764,120 @@ async def test_verifier_classes(dut):
     assert any(record["misdelivered"] for record in records)
     assert any(record.get("latency") == 0 for record in records)
     assert any(record.get("latency") == LATENCY_MAX for record in records)
+
+
+@cocotb.test()
+async def test_idle_cycles_inside_cells(dut):
+    """Cells with idle cycles between their beats: arrival at the last beat, latency from the first."""
+    rng = random.Random(16)
+    bench = make_bench(dut)
+    bench.rx_corr = -0x40
+    await bench.start()
+    await ClockCycles(dut.clk_i, 8)
+
+    def good_cell(length, tag=None):
+        tag = own_tag(bench, rng) if tag is None else tag
+        now = bench.times[bench.cycle]
+        stamp = (now.now - 3000 * INC) & MASK64
+        return cell_bytes(tag, length, rng.getrandbits(32), 0, now.epoch, stamp)
+
+    def send(beats, gaps):
+        """Beats with gaps[m] idle cycles ahead of beat m + 1."""
+        for m, beat in enumerate(beats):
+            if m:
+                bench.rx_queue.extend([None] * gaps[m - 1])
+            bench.rx_queue.append(beat)
+
+    def spread(beats, most=12):
+        send(beats, [rng.randrange(most + 1) for _ in beats])
+
+    # the two cases of the slow path's old bound: 4 idle cycles before the
+    # last of 8 beats, and 2 beats 20 cycles apart, each followed at once
+    send(to_beats(good_cell(256)), [0] * 6 + [4])
+    send(to_beats(good_cell(64)), [19])
+    send(to_beats(good_cell(64)), [0])
+    bench.rx_queue.extend([None] * 3)
+
+    # 9 idle cycles before every beat after the first, then short cells
+    # back to back
+    for _ in range(3):
+        send(to_beats(good_cell(248)), [9] * 7)
+        for _ in range(4):
+            send(to_beats(good_cell(64)), [0])
+
+    # random lengths and gaps, misdelivered cells among them
+    other = (bench.port + 1) % bench.num_ports
+    for _ in range(40):
+        tag = other * bench.flows_per_port + rng.randrange(bench.flows_per_port) \
+            if rng.random() < 0.2 else None
+        spread(to_beats(good_cell(rng.choice(LENGTHS), tag)))
+
+    # a header error, a short cell and a cut-off cell, each spread out
+    cell = bytearray(good_cell(160))
+    cell[3] ^= 0x40
+    spread(to_beats(bytes(cell)))
+    beats = to_beats(good_cell(192))
+    spread(beats[:-2] + [(beats[-2][0], beats[-2][1], True)])
+    long_beats = to_beats(good_cell(256))
+    long_beats[-1] = (long_beats[-1][0], long_beats[-1][1], False)
+    send(long_beats + [(rng.getrandbits(256), (1 << 32) - 1, False), (0, 1, True)], [5] * 9)
+    spread(to_beats(good_cell(96)))
+
+    await bench.run_until_idle()
+    expected = bench.check_receive()
+    assert sum(1 for _, record in expected if record) > 50
+    assert sum(e["header_error"] for e, _ in expected) == 1
+    assert sum(e["framing_error"] for e, _ in expected) == 2
+    assert all(record["crc_ok"] and record["bit_errors"] == 0 and record["latency_valid"]
+               for _, record in expected if record)
+
+
+@cocotb.test()
+async def test_reset_inside_cell(dut):
+    """A reset after three beats of a cell: the rest, sent right after the reset, is framed as a cell of its own."""
+    rng = random.Random(17)
+    bench = make_bench(dut)
+    await bench.start()
+    await ClockCycles(dut.clk_i, 8)
+
+    def good_cell(length):
+        now = bench.times[bench.cycle]
+        stamp = (now.now - 2000 * INC) & MASK64
+        return cell_bytes(own_tag(bench, rng), length, rng.getrandbits(32), 0, now.epoch, stamp)
+
+    for length in (64, 256, 96):
+        bench.rx_queue.extend(to_beats(good_cell(length)))
+    await bench.run_until_idle()
+    bench.check_receive()
+
+    # three beats accepted, then the reset with tready low
+    beats = to_beats(good_cell(256))
+    bench.rx_queue.extend(beats[:3])
+    while bench.rx_queue:
+        await FallingEdge(dut.clk_i)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    dut.init_done_i.value = 0
+    dut.aligned_i.value = 0
+    await ClockCycles(dut.clk_i, 4)
+    await FallingEdge(dut.clk_i)
+    for log in (bench.rx_log, bench.events, bench.records):
+        log.clear()
+    dut.rst_ni.value = 1
+    await FallingEdge(dut.clk_i)
+    dut.init_done_i.value = 1
+    bench.align_run_cycle()
+
+    # the other five beats at once, then a whole cell
+    bench.rx_queue.extend(beats[3:])
+    bench.rx_queue.extend(to_beats(good_cell(128)))
+    await bench.run_until_idle()
+    expected = bench.check_receive()
+    assert len(expected) == 2
+    (tail, tail_record), (_, record) = expected
+    assert tail["header_error"] and tail_record is None
+    assert tail["arrival_cycle"] - bench.rx_log[0][0] == 4
+    assert record and record["crc_ok"] and record["bit_errors"] == 0
 
 
 @cocotb.test()

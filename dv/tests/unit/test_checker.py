@@ -37,11 +37,12 @@ CLOCK_PS = 2604
 MASK32 = (1 << 32) - 1
 MERGE_DELAY = 64
 TABLE_LIMIT = 256
-# verifier pipeline after the last beat; a record is seen beats - 1 + this
-# many cycles after its arrival cycle, at most 16 in all
-PIPELINE = 4
-# the largest record delay of a 64-byte cell that the slow path allows
-PIPELINE_SHORT_MAX = 11
+# The verifier presents a record this many cycles after its arrival cycle,
+# the cycle of the last beat, however the beats are spaced.
+RECORD_DELAY = 6
+# the longest record delay at which an aligned burst of eight ports still
+# meets the merge deadline, within the slow path's bound of 16
+RECORD_DELAY_MAX = 12
 MISDELIVERY_LIMIT = 8
 STAGE_PER_PORT = 8
 MISDELIVERY_SPAN = 64
@@ -185,11 +186,12 @@ class PlannedSequence:
 # --- traffic -----------------------------------------------------------------
 
 class Cell:
-    def __init__(self, port, first, length, bank, local):
+    def __init__(self, port, first, length, bank, local, idle=0):
         self.port = port
         self.first = first
         self.length = length
         self.beats = (length + 31) // 32
+        self.last = first + self.beats - 1 + idle
         self.bank = bank
         self.local = local
         self.record = None
@@ -206,9 +208,10 @@ class PortTimeline:
     def may_misdeliver(self):
         return sum(self.history) < MISDELIVERY_LIMIT
 
-    def add(self, cells, length, bank, local, gap=0):
-        cell = Cell(self.port, self.free + gap, length, bank, local)
-        self.free = cell.first + cell.beats
+    def add(self, cells, length, bank, local, gap=0, idle=0):
+        """A cell after gap idle cycles, with idle cycles between its own beats."""
+        cell = Cell(self.port, self.free + gap, length, bank, local, idle)
+        self.free = cell.last + 1
         self.history.append(bank != self.port)
         cells.append(cell)
         return cell
@@ -342,9 +345,10 @@ class Bench:
             await self.step()
 
     # records
-    def send(self, cells, sources, pipeline=PIPELINE):
+    def send(self, cells, sources, delay=RECORD_DELAY):
         """Sequences in arrival order, then one record a cell at its verifier time."""
-        for cell in sorted(cells, key=lambda c: (c.first, c.port)):
+        assert delay <= 16
+        for cell in sorted(cells, key=lambda c: (c.last, c.port)):
             assert cell.first > self.cycle + 2, "cells must be built ahead of time"
             source = sources[(cell.bank, cell.local)]
             record = {
@@ -357,12 +361,11 @@ class Bench:
                 "stale": 0,
                 "bit_errors": self.rng.getrandbits(9),
                 "arrival_port": cell.port,
-                "arrival_cycle": cell.first,
+                "arrival_cycle": cell.last,
                 "misdelivered": int(cell.bank != cell.port),
             }
             self.next_id += 1
-            emission = cell.first + cell.beats - 1 + pipeline
-            assert emission - cell.first <= 16
+            emission = cell.last + delay
             self.emissions[emission].append((cell.port, record))
             self.last_emission = max(self.last_emission, emission)
             self.records[cell.bank].append(record)
@@ -452,13 +455,14 @@ def random_cells(bench, start, cycles, misdeliver, flows_in_use, rng):
         while True:
             length = rng.choice((64, 64, 64, 96, 128, 192, 256))
             gap = 0 if rng.random() < 0.8 else rng.randint(1, 6)
-            if timeline.free + gap + (length + 31) // 32 > start + cycles:
+            idle = 0 if rng.random() < 0.85 else rng.choice((1, 4, 12, 30))
+            if timeline.free + gap + idle + (length + 31) // 32 > start + cycles:
                 break
             bank = port
             if bench.ports > 1 and timeline.may_misdeliver() and rng.random() < misdeliver:
                 bank = rng.choice([b for b in range(bench.ports) if b != port])
             local = rng.randrange(flows_in_use)
-            timeline.add(cells, length, bank, local, gap)
+            timeline.add(cells, length, bank, local, gap, idle)
     return cells
 
 
@@ -650,6 +654,51 @@ async def test_moves_far_apart(dut):
     assert [u["misdelivered"] for u in bench.updates[3]] == [1, 1]
 
 
+@cocotb.test()
+async def test_idle_cycles_inside_cells(dut):
+    """Cells spread over many cycles among short cells of other ports, classified by their last beat."""
+    bench = await begin(dut, 21)
+    start = bench.cycle + 20
+    cells = []
+
+    # Port 0 sends 248-byte cells of bank 1 with 9 idle cycles before every
+    # beat after the first, each followed by nine 64-byte cells of its own
+    # bank. Port 1 sends 64-byte cells of bank 1 back to back.
+    spread = PortTimeline(0, start)
+    while spread.free < start + 2000:
+        spread.add(cells, 248, 1, 3, idle=7 * 9)
+        for index in range(9):
+            spread.add(cells, 64, 0, index % 4)
+    steady = PortTimeline(1, start)
+    while steady.free < start + 2000:
+        steady.add(cells, 64, 1, 3)
+
+    # own cells whose last beat is more than 11 cycles after the first, each
+    # followed at once by another cell, beside misdelivered cells of a third port
+    for port in range(2, bench.ports):
+        timeline = PortTimeline(port, start)
+        index = 0
+        while timeline.free < start + 2000:
+            if port == 3:
+                timeline.add(cells, 64, 2 if index % 10 == 0 else 3, 2, gap=1)
+            else:
+                timeline.add(cells, 256, port, 1, idle=4)
+                timeline.add(cells, 64, port, 1, idle=19)
+                timeline.add(cells, 64, port, 1)
+            index += 1
+    bench.send(cells, bench.sources(cells, impaired=False))
+    await bench.drain()
+    bench.check_exact()
+
+    # the classification order differs from the order of first beats
+    bank_cells = sorted((c for c in cells if c.bank == 1), key=lambda c: (c.last, c.port))
+    firsts = [(c.first, c.port) for c in bank_cells]
+    assert firsts != sorted(firsts)
+    assert all(u["cls"] == IN_ORDER and u["lost"] == 0 for u in bench.updates[1])
+    assert sum(u["misdelivered"] for u in bench.updates[1]) > 15
+    assert sum(u["misdelivered"] for u in bench.updates[2]) > 15
+
+
 async def aligned_burst(dut, seed, distinct_banks):
     bench = await begin(dut, seed)
     ports = bench.ports
@@ -665,7 +714,7 @@ async def aligned_burst(dut, seed, distinct_banks):
         return (0, 8 + (index + port) % 16) if burst else (port, index % 8)
 
     cells = line_rate_cells(bench, start, 1200, pick)
-    bench.send(cells, bench.sources(cells, impaired=True), pipeline=PIPELINE_SHORT_MAX)
+    bench.send(cells, bench.sources(cells, impaired=True), delay=RECORD_DELAY_MAX)
 
     # table reads of the busiest bank meet its backlog
     reads = []

@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 TOPLEVEL = "jtg_stats"
 SOURCES = [
@@ -179,6 +179,8 @@ class Bench:
         self.clear_refusals_seen = 0
         self.holds = {}
         self.hold_rises = 0
+        self.busy_log = None
+        self.done_seen = 0
 
     async def reset(self, hist_base=0, hist_shift=0):
         dut = self.dut
@@ -342,12 +344,18 @@ class Bench:
         else:
             dut.table_req_i.value = 0
 
+        # SNAP_BUSY of this cycle, with the firing of this cycle in it
+        if self.busy_log is not None:
+            await ReadOnly()
+            self.busy_log.append((cycle, snapshot, int(dut.snap_busy_o.value), self.busy))
+
         await FallingEdge(dut.clk_i)
         self.cycle += 1
 
         # outputs of the new cycle
         if int(dut.snap_done_o.value):
             assert self.busy, f"done without a snapshot in cycle {self.cycle}"
+            self.done_seen += 1
             self.busy = False
             self.busy_lengths.append(self.cycle - self.boundary)
             assert self.cycle - self.boundary <= SWEEP_LIMIT, self.cycle - self.boundary
@@ -615,6 +623,89 @@ async def test_snapshot_during_clear(dut):
     assert bench.refusals_seen == bench.refusals_expected == fired
     bench.compare(bench.snap, await bench.read_tables(True), "snapshot after the clear")
     bench.compare(bench.live, await bench.read_tables(False), "live after the clear")
+
+
+@cocotb.test()
+async def test_refused_snapshot_not_busy(dut):
+    """A snapshot refused during a clear never shows as busy, not even in its firing cycle, and refuses no clear."""
+    bench = await start(dut, hist_base=800, hist_shift=3)
+    bench.traffic = dict(duty=0.6, events=0.5)
+    await bench.run(600)
+    await bench.snapshot()
+    await bench.wait_snapshot()
+    await bench.drain()
+    done = bench.done_seen
+    bench.busy_log = []
+
+    # a clear in cycle b and a snapshot firing in b + delay while it runs,
+    # delay 2 being the same CONTROL write
+    for delay in (1, 2, 3, 7, 40):
+        bench.clear_request = True
+        await bench.step()
+        await bench.run(delay - 1)
+        assert bench.clear_busy
+        await bench.snapshot()
+        while bench.clear_busy:
+            await bench.step()
+        await bench.run(4)
+
+    # a second clear in the firing cycle of a refused snapshot is taken
+    bench.clear_request = True
+    await bench.step()
+    await bench.run(20)
+    bench.clear_request = True
+    await bench.snapshot()
+    assert bench.clear_busy
+    while bench.clear_busy:
+        await bench.step()
+    await bench.run(4)
+
+    fired = [(cycle, busy) for cycle, snapshot, busy, _ in bench.busy_log if snapshot]
+    assert len(fired) == 6
+    assert all(busy == 0 for _, busy in fired), fired
+    assert all(busy == model for _, _, busy, model in bench.busy_log)
+    assert bench.refusals_seen == bench.refusals_expected == 6
+    assert bench.clear_refusals_seen == bench.clear_refusals_expected == 0
+    assert bench.done_seen == done
+    bench.compare(Counters(bench.flows), await bench.read_tables(False), "cleared")
+
+    # an accepted snapshot is busy from its firing cycle, and a clear then is refused
+    bench.busy_log = []
+    bench.clear_request = True
+    await bench.snapshot()
+    assert bench.busy_log[-1][1:3] == (True, 1)
+    assert bench.clear_refusals_expected == 1
+    await bench.wait_snapshot()
+    await bench.step()
+    bench.busy_log = None
+    assert bench.clear_refusals_seen == 1
+    assert bench.done_seen == done + 1
+    bench.compare(bench.snap, await bench.read_tables(True), "snapshot after the clears")
+
+
+@cocotb.test()
+async def test_snapshot_during_init(dut):
+    """A snapshot firing 50 cycles after reset, in the initialization, is taken and holds the initial values."""
+    bench = Bench(dut)
+    await bench.reset(hist_base=100, hist_shift=2)
+    await bench.run(50)
+    bench.busy_log = []
+    await bench.snapshot()
+    assert bench.busy_log[-1][1:3] == (True, 1)
+    bench.busy_log = None
+    await bench.wait_snapshot()
+    assert bench.refusals_seen == 0 and bench.done_seen == 1
+    await bench.run(max(0, INIT_CYCLES - bench.cycle))
+    bench.compare(Counters(bench.flows), await bench.read_tables(True), "snapshot in the initialization")
+
+    # the next snapshot under traffic is exact as well
+    bench.traffic = dict(duty=0.6, events=0.5)
+    await bench.run(400)
+    await bench.snapshot()
+    await bench.wait_snapshot()
+    await bench.drain()
+    assert bench.done_seen == 2
+    bench.compare(bench.snap, await bench.read_tables(True), "snapshot after the initialization")
 
 
 @cocotb.test()
