@@ -84,6 +84,8 @@ package jtg_pkg;
   // own record in a cycle
   localparam int unsigned OverrunCountBits = 4;
   localparam int unsigned MergeDelay = 64;
+  // cycles from a cell's arrival cycle to its record and port event
+  localparam int unsigned RecordDelay = 6;
   localparam int unsigned HistBins = 64;
   localparam int unsigned HistBinBits = 6;
   localparam int unsigned HistCountBits = 32;

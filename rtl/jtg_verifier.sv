@@ -49,7 +49,6 @@ module jtg_verifier
     logic                length_ok;
     logic                keep_bad;
     logic                misdelivered;
-    cycle_t              arrival_cycle;
   } context_t;
 
   // cell end, carried to the record
@@ -213,7 +212,6 @@ module jtg_verifier
       context_d.length_ok = new_length_ok;
       context_d.keep_bad = 1'b0;
       context_d.misdelivered = (new_tag >> BankShift) != tag_t'(PORT);
-      context_d.arrival_cycle = in_time_q.cycle;
     end
     if (!cell_end) begin
       context_d.keep_bad = context_d.keep_bad || !(&in_keep_q);
@@ -310,6 +308,8 @@ module jtg_verifier
   );
 
   // end pipeline
+  // The arrival cycle is that of the ending beat, so the record leaves a fixed
+  // number of cycles after it however the beats of the cell were spaced.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       end_valid_q <= '0;
@@ -327,7 +327,7 @@ module jtg_verifier
       end_q[0].seq <= context_d.seq;
       end_q[0].length <= context_d.length;
       end_q[0].misdelivered <= context_d.misdelivered;
-      end_q[0].arrival_cycle <= context_d.arrival_cycle;
+      end_q[0].arrival_cycle <= in_time_q.cycle;
       end_crc_q <= crc_d;
       end_trailer_q <= in_data_q[{context_q.slot, 5'b00000}+:CrcBits];
       end_slot_q <= context_q.slot;
@@ -425,6 +425,14 @@ module jtg_verifier
       RecordOnlyForClassified,
       record_valid_o == (rx_event_o.cell_valid && !rx_event_o.header_error && !rx_event_o.framing_error))
   `JTG_ASSERT(RecordSpacing, record_valid_o |=> !record_valid_o)
+
+  // the slow path's order rests on this delay
+  `JTG_ASSERT_STATIC(RecordDelayMatches, RecordDelay == EndStages + 2)
+  `JTG_ASSERT(RecordAtArrivalDelay,
+              record_valid_o |-> (time_i.cycle - record_o.arrival_cycle) == cycle_t'(RecordDelay))
+  `JTG_ASSERT(EventAtArrivalDelay,
+              rx_event_o.cell_valid |->
+              (time_i.cycle - rx_event_o.arrival_cycle) == cycle_t'(RecordDelay))
   `JTG_ASSERT(LatencyOnlyWhenValid,
               record_valid_o |-> record_o.latency_valid == (record_o.crc_ok && !record_o.stale))
   `JTG_ASSERT(RecordKnown, record_valid_o |-> !$isunknown(record_o))

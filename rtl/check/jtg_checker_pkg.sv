@@ -8,8 +8,9 @@ package jtg_checker_pkg;
   localparam int unsigned OrderCycleBits = 11;
 
   // The slow path assumes a record reaches it at most this many cycles after
-  // its arrival cycle. A 64-byte cell must also be within 12 cycles, or the
-  // aligned burst of eight ports misses the merge deadline.
+  // its arrival cycle, and the verifier sends each one RecordDelay cycles
+  // after it. Beyond 12 cycles an aligned burst of eight ports would miss the
+  // merge deadline.
   localparam int unsigned RecordLatency = 16;
 
   // a table operation takes the next slot once it has waited this long

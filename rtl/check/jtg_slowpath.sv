@@ -217,6 +217,7 @@ module jtg_slowpath
   `JTG_ASSERT_STATIC(FlowsPowerOfTwo, FLOWS_PER_PORT == (1 << FlowBits))
   `JTG_ASSERT_STATIC(PortsInRange, NUM_PORTS >= 2 && NUM_PORTS <= MaxPorts)
   `JTG_ASSERT_STATIC(DropsFitCount, NUM_PORTS + 1 < (1 << OverrunCountBits))
+  `JTG_ASSERT_STATIC(RecordDelayWithinLatency, RecordDelay <= RecordLatency)
 
   // the order of the moves rests on the record timing of the ports
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_check

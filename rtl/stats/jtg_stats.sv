@@ -85,11 +85,11 @@ module jtg_stats
       rx_flags.crc_error || rx_flags.stale || rx_flags.misdelivered;
   assign rx_post = rx_any && (rx_flags.arrival_cycle >= boundary_q);
 
-  // A clear is refused from the firing cycle until every bank has its copy,
-  // since a record from before the boundary can still arrive after the clear
-  // and would then be missing from the snapshot. The others' busy flags
-  // include this bank's, so every bank takes the same decision.
-  assign clear_accept = clear_i && !snap_busy_q && !snap_others_busy_i && !events_i.snapshot;
+  // A clear is refused from an accepted firing until every bank has its copy,
+  // since a record from before the boundary can still arrive after the clear.
+  // A refused firing starts no copy, so it refuses no clear. The others' busy
+  // flags include this bank's, so every bank takes the same decision.
+  assign clear_accept = clear_i && !snap_busy_q && !snap_others_busy_i && !snap_accept;
 
   // each group is copied as the first later event reaches it, or once the bound
   // has passed
@@ -143,7 +143,7 @@ module jtg_stats
     end
   end
 
-  assign snap_busy_o = snap_busy_q || events_i.snapshot;
+  assign snap_busy_o = snap_busy_q || snap_accept;
   assign snap_copying_o = snap_busy_q;
   assign snap_done_o = snap_done_q;
   assign snap_refused_o = snap_refused_q;
