@@ -674,6 +674,34 @@ Corner cases
        is refused and leaves the snapshot equal to the model, and the later
        one empties the live counters. ``test_top_clear_snapshot`` checks the
        same through the registers, with ``ERR.TABLE`` against the model.
+   * - A snapshot refused during a clear
+     - ``test_refused_snapshot_not_busy`` of ``test_stats`` clears and lets a
+       snapshot fire 1, 2, 3, 7 and 40 cycles later, and once more in the
+       cycle of a second clear. ``SNAP_BUSY`` must stay low in every firing
+       cycle, every firing must be refused without ``SNAP_DONE``, and the
+       second clear must be taken. An accepted snapshot must then show
+       ``SNAP_BUSY`` in its firing cycle and refuse a clear of that cycle.
+   * - A snapshot during the initialization
+     - ``test_snapshot_during_init`` of ``test_stats`` fires a snapshot 50
+       cycles after reset. It must be taken, and every snapshot table must
+       read its initial value once the copy is done.
+   * - Idle cycles between the beats of a received cell
+     - ``test_idle_cycles_inside_cells`` of ``test_builder_verifier`` sends
+       cells with up to 19 idle cycles before a beat, among them 8 beats with
+       4 idle cycles before the last, 2 beats 20 cycles apart, header and
+       framing errors and a cell cut off after 8 beats. Every record and
+       event must carry the cycle of the last beat, come 6 cycles after it
+       and take the latency from the first beat, in this test and in every
+       other test of the module. ``test_idle_cycles_inside_cells`` of
+       ``test_checker`` sends such cells of one bank from two ports, one of
+       them misdelivering, and each bank must classify in the order of last
+       beats. The proof ``jtg_verifier`` covers every spacing (Formal proofs,
+       section Proofs).
+   * - A reset inside a received cell
+     - ``test_reset_inside_cell`` of ``test_builder_verifier`` resets the
+       verifier after three beats of a 256-byte cell and sends the other five
+       beats right after the reset. They must be framed as a cell of their
+       own, here a header error, and the next cell must be classified.
    * - One statistics sub-bank saturated by updates
      - ``test_saturated_sub_bank`` of ``test_stats`` sends runs of 800 updates
        to the flows of one sub-bank with 54 idle cycles between them, reads
