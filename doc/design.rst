@@ -211,6 +211,10 @@ the commit cycle, so they are never needed in an item.
    * - ``older``
      - 6
      - holding entries only, placed before each other entry
+   * - ``stale``
+     - 1
+     - queue heads and holding entries only, the flow's ``stale_q`` bit as it
+       stood in the cycle before (see Stale flags)
 
 The whole 48-bit due is kept. A narrower form relative to ``now`` would lose the
 order of two cells that both lag by more than its range, and such cells must still
@@ -431,9 +435,10 @@ predicted credit flags.
    than the late head, otherwise the late head.
 4. Channel ``a`` precedes ``b`` when its offer's due is lower, or equal and
    ``a < b``.
-5. The candidates are the offering channels whose predicted credit flag is set.
-   The winner is the candidate that no other candidate precedes. Its record is
-   registered as the selection.
+5. The candidates are the offering channels whose predicted credit flag is set,
+   and the offering channels whose offer carries a set stale flag. The winner is
+   the candidate that no other candidate precedes. Its record is registered as
+   the selection.
 
 The select stage compares and decodes channels only in one-hot form. Each
 holding entry, the F1 registers and the F2 registers keep the channel one-hot
@@ -446,8 +451,56 @@ The order between two channels' offers (step 4) is looked up for all four
 pairings of wheel head and late head beside step 3, and each channel's choice of
 head then picks one of the four results.
 
+Stale flags
+~~~~~~~~~~~
+
+A stale cell must reach the commit whatever the credit of its old channel, so
+its position tells the select stage that it is stale. Every wheel head, late
+head and holding entry has a stale flag beside its flow. In every cycle the flag
+is loaded with ``stale_q`` of the flow that the position holds in the next
+cycle, read in the current cycle, so in cycle ``s`` it equals ``stale_q[flow]``
+as it stood in ``s - 1``. That value holds every write performed up to
+``s - 2``, so for the commit of ``c = s + 1`` a write counts from ``c - 3`` back.
+The flow table unit makes 32 one-bit reads of ``stale_q`` for the flags, each
+addressed from registers:
+
+* the eight wheel heads, the eight late heads and the eight merge heads,
+* the second of the queue that the selection names, which a pop makes the head
+  (the address the refill reads, so it does not wait for the commit),
+* the six holding entries and the cell placed in the cycle.
+
+Each queue carries the flag through the same pop, merge and move updates as the
+head, formed with and without the pop, and the commit picks one in front of the
+flag register, as for the head itself. A late head that a move brings takes its
+mover's flag, which the select stage picks with the mover's flow. A holding
+entry takes the read of the placed cell when a placement fills it and its own
+read otherwise. The cell placed in ``s`` and the cell in F1 have no flag. Neither
+can be stale by a write performed up to ``c - 3``, because a write to a flow in
+its commit cycle or earlier is forwarded to that commit, which drops the old cell
+and forms the new one from the written entry, and no write is performed while an
+enable is pending.
+
+The select stage forms each channel's candidate bit for both of its heads. The
+wheel head's bit is its eligibility and the predicted credit flag or its stale
+flag. The late head's bit is its presence and the credit flag or the stale flag
+of the picked late item, found from the late pick in the same way as the
+late head's order bits. The head choice of step 3 then picks one bit, beside its
+pick of the offer order, so the winner search starts no later than before. The
+flags are registers, and the or of the picked item's flag is no deeper than the
+order lookup next to it.
+
+A selection that a stale flag made without credit always ends in a drop.
+``stale_q`` of a flow is cleared only by the drop of its one cell and by the
+flush, so the commit of ``s + 1`` still finds the bit set, and the commit stage
+checks by assertion that every commit without credit is a drop. A stale cell in
+a position behind another cell of its channel is not seen by the flags and
+waits for the cells ahead of it (see the known issues).
+
+Predicted credit
+~~~~~~~~~~~~~~~~
+
 Credit is not used in the order stage, and the select stage uses exactly
-``C(c) > 0``. A commit in ``c`` requires that the commit stage's flag of a commit
+``C(c) > 0`` for a cell that is not flagged stale. A commit in ``c`` requires that the commit stage's flag of a commit
 in the last cycle is clear. Every commit sets it, a drop included, so no cell was
 chosen in ``c - 1``, ``chosen(c - 1) = 0`` and
 ``C(c) = min(C(c - 1) + returned(c - 2), K(c - 1))``, where ``K(c - 1)`` is
@@ -525,6 +578,10 @@ formed for both outcomes from registers before the commit picks one.
    * - consume, drop, descriptor valid
      - the stale bit, read with the registered flow
      - the credit manager, the builder and the drop register
+   * - stale flags of the heads
+     - each head's flag after a pop and without one, from the reads of
+       ``stale_q``
+     - the flag registers
    * - cell store
      - read address from the registered flow
      - the read enable
@@ -887,8 +944,9 @@ sequence are read once, for the committed flow.
      - 512 x 9
      - 2
      - 2 for each of stale, linked and enable, 1 for profile
-     - commit and table reads. Stale: table set, drop clear. Linked: enable or
-       start set, drop clear. Enable and profile: table write
+     - commit and table reads, and 32 one-bit reads of stale for the stale
+       flags. Stale: table set, drop clear. Linked: enable or start set, drop
+       clear. Enable and profile: table write
    * - profile RAM
      - 2 x 64 x 148
      - 1
@@ -1034,9 +1092,14 @@ formation arrays with the restarted xorshift half (the seed advanced once, a zer
 seed counting as 1) and the new channel. A formation of that flow still in flight keeps neither its state
 write-back nor its array write of the xorshift half, as the state write-back is
 suppressed today, and the cell it places is stale. The cell in the scheduler keeps
-its due and position. When it is committed it is dropped: no consume, ``TX_DROPPED``
-counts, the queue is popped, and the commit of ``c + 1`` is blocked as after any
-commit. If the flow is still enabled the replacement is formed from the new
+its due and position. Up to ``w + 2`` it is selected only on a channel with
+credit. From ``w + 3`` the stale flag of its position makes its channel a
+candidate whatever the credit (see Stale flags), and it competes with the other
+offers by due and channel as any offer does. When it is committed it is dropped:
+no consume, ``TX_DROPPED`` counts, the queue is popped, and the commit of
+``c + 1`` is blocked as after any commit. A drop needs the same commit
+conditions as a choice (a valid selection, the run live, no quiesce and
+``desc_ready``) except credit. If the flow is still enabled the replacement is formed from the new
 entry with ``I = I_j`` and due ``D_j``, placed in ``c + 2`` on its new channel, and
 the select stage of ``c + 1`` uses the replacement item of the order stage of
 ``c``. A write performed in the commit cycle itself is forwarded to the stale test,
@@ -1070,13 +1133,69 @@ does the next flow write. The read port serves the commit, then the run start
 sequencer, then an enable's formation, then a software read, which waits for a
 cycle with none of these and for the end of the start, as today.
 
-Run stop fires in cycle ``n``. A commit in ``n`` still takes place, and its
-formation runs to placement. From ``n + 1`` no commit takes place, so a selection
-made in ``n`` is discarded and its cell stays queued. Once the chosen cell and the
-cell being sent have finished, the flush clears the wheel, the queues, the holding
-set, the item and selection registers, the formation valid bits and the linked
-and stale bits, as today. No cell is placed while the flush runs, including one that
-reaches F2 in its first cycle, and the flush cancels a pending enable.
+Run stop fires in cycle ``n``. A commit in ``n`` still takes place and its cell
+goes to the builder. From ``n + 1`` no commit takes place, so a selection made in
+``n`` is discarded, and the scheduler is cleared: the wheel, the queues, the
+holding set, the item and selection registers, the formation valid bits and the
+linked and stale bits. No cell is placed while the clear runs, including one that
+reaches F2 in its first cycle, and the clear stops the start sequencer and cancels
+a pending enable. The successor of the commit of ``n`` is therefore discarded in
+F1 and gives its sequence number back (see Sequence numbers at run stop).
+
+The run stays active until the builders have finished. The chosen cell waits in
+the builder's slot and the cell being sent in its output registers, and the
+builder's ``idle_o`` shows both done. The top ands ``idle_o`` of every port, and
+each port's run unit registers the result in the finish state only, so the
+register is clear in the first finish cycle, which ignores the descriptor of a
+commit in ``n``. Every run unit sees the same register and the ports leave each
+state together. The run cycle and its copies keep counting, so a first beat
+accepted in the finish state takes its slip and due test in its own run.
+
+.. list-table:: Run states
+   :header-rows: 1
+   :widths: 12 10 10 10 10 48
+
+   * - State
+     - ``RUNNING``
+     - ``FLUSHING``
+     - Live
+     - Clear
+     - Left
+   * - idle
+     - 0
+     - 0
+     - no
+     - no
+     - on a start event (initialization done, sweep ended)
+   * - place
+     - 1
+     - 0
+     - yes
+     - no
+     - for live when the start sequencer has placed its last flow, for
+       finish on a stop
+   * - live
+     - 1
+     - 0
+     - yes
+     - no
+     - for finish on a stop
+   * - finish
+     - 1
+     - 0
+     - no
+     - yes
+     - for flush in the cycle after one in which every port's builder was
+       idle, from ``n + 2`` on
+   * - flush
+     - 1
+     - 1
+     - no
+     - yes
+     - for idle after ``FlushDrainCycles + 1`` (7) cycles
+
+A start event that fires in the finish or flush state is ignored, as the
+specification requires, and its arm bit clears as it fires.
 
 A ``RESYNC`` quiesce blocks commits from ``b + 1``. The order and select stages keep
 running. In the ``LOAD`` cycle the credit manager predicts ``CREDIT_INIT`` for the
@@ -1085,7 +1204,7 @@ next cycle, so the select stage of ``LOAD`` can choose for ``LOAD + 1``.
 Sequence numbers at run stop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A cell takes its sequence number when it is formed. At the flush every linked
+A cell takes its sequence number when it is formed. When the clear starts every linked
 flow whose cell is not stale sets a given-back bit, except the flow in F1, whose
 formation is killed before it writes back, and a flow whose enable is pending.
 The flow in F2 sets it too, because its write-back is kept, unless a flow write
@@ -1156,10 +1275,21 @@ takes place in ``c + 1``. The replacement, due ``D`` on the flow's new channel, 
 placed in ``c + 2`` and, since ``D <= c + 2``, moves to that channel's late queue and
 may be committed in ``c + 2``.
 
+A stale cell on a channel without credit. Flow 7 is enabled on channel 2, whose
+counter is 0, and its cell heads wheel queue 2. A write performed in ``w`` moves
+the flow to channel 5. ``stale_q[7]`` is set at the end of ``w`` and the head's
+stale flag at the end of ``w + 1``, so the select stage of ``w + 2`` takes
+channel 2 as a candidate. With no earlier offer on another candidate channel,
+the commit of ``w + 3`` drops the cell and no commit takes place in ``w + 4``.
+The replacement is formed in ``w + 4`` from the new entry with ``I = I_j`` and
+placed in ``w + 5`` on channel 5, where it is chosen with that channel's credit.
+
 Run stop in the middle of a choice. The stop fires in ``n``, after the select stage
 of ``n - 1`` picked cell A and while the select stage of ``n`` picks cell B. A is
-committed in ``n`` and sent, and its successor is placed in ``n + 2``. B is not
-committed. The flush then clears everything, including A's successor.
+committed in ``n`` and its successor is discarded in F1 by the clear of
+``n + 1``. B is not committed. The run stays in the finish state until A's last
+beat is accepted, even with ``tready`` held low, and then flushes for 7 cycles
+before ``RUNNING`` clears.
 
 Size by sub-unit
 ~~~~~~~~~~~~~~~~
@@ -1256,7 +1386,9 @@ selection, channel order from one-hot picks of order bits, the credit mask and a
 and forming cells' channels, registered beside the binary ones, and the order
 of two channels' offers is looked up for every pairing of wheel and late heads
 beside the choice between them, so neither a channel decode nor the head choice
-sits in front of the order lookup. The order stage's successor compares sit
+sits in front of the order lookup. The credit mask takes the heads' stale flags
+from registers and picks each channel's candidate bit by the head choice, beside
+the same pick of the offer order. The order stage's successor compares sit
 behind the delta read of the selection's flow and its forward from F2, and the
 formation's successor due behind the same read. In ``make synth`` on 730ccdc
 every one of these paths meets, and the worst path of the schedulers (+13.3

@@ -84,7 +84,21 @@ Function
 --------
 
 No functional fault of the current build is known, and
-``dv/known_failing.txt`` lists no test.
+``dv/known_failing.txt`` lists no test. One limit of the emission rule is
+listed here because it can hold a flow back for good.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Issue
+     - Reason
+   * - A stale cell behind a cell without credit waits with it
+     - A stale cell keeps its place in the wheel or late queue of its old
+       channel, because each flow has one next pointer and a cell cannot leave
+       the middle of a list. It is dropped without credit only once it is its
+       channel's offer. If a cell of another flow ahead of it waits for credit
+       that never returns, the written flow sends nothing until a stop
+       (interface specification, Emission rule).
 
 Verification
 ------------
