@@ -435,10 +435,10 @@ predicted credit flags.
    than the late head, otherwise the late head.
 4. Channel ``a`` precedes ``b`` when its offer's due is lower, or equal and
    ``a < b``.
-5. The candidates are the offering channels whose predicted credit flag is set,
-   and the offering channels whose offer carries a set stale flag. The winner is
-   the candidate that no other candidate precedes. Its record is registered as
-   the selection.
+5. The candidates are the offering channels whose predicted credit flag is set.
+   When there is none, they are the channels whose offer carries a set stale
+   flag, all of which lack credit. The winner is the candidate that no other
+   candidate precedes. Its record is registered as the selection.
 
 The select stage compares and decodes channels only in one-hot form. Each
 holding entry, the F1 registers and the F2 registers keep the channel one-hot
@@ -480,14 +480,18 @@ its commit cycle or earlier is forwarded to that commit, which drops the old cel
 and forms the new one from the written entry, and no write is performed while an
 enable is pending.
 
-The select stage forms each channel's candidate bit for both of its heads. The
-wheel head's bit is its eligibility and the predicted credit flag or its stale
-flag. The late head's bit is its presence and the credit flag or the stale flag
-of the picked late item, found from the late pick in the same way as the
-late head's order bits. The head choice of step 3 then picks one bit, beside its
-pick of the offer order, so the winner search starts no later than before. The
-flags are registers, and the or of the picked item's flag is no deeper than the
-order lookup next to it.
+A drop without credit takes two commit cycles, so it must not take them from a
+cell with credit. The select stage therefore ranks the stale offers of channels
+without credit below every offer of a channel with credit. The credited set is
+the old candidate set, offer and predicted credit flag, and does not wait for the
+head choice. Each channel's drop bit is formed for both heads, the wheel head's
+eligibility and flag, and the late head's presence and the flag of the picked
+late item, found from the late pick in the same way as the late head's order
+bits. The head choice of step 3 picks one, beside its pick of the offer order.
+The candidates are the credited set when it is not empty and the drop bits
+otherwise, so the winner search starts no later than before. A drop can still
+delay a cell with credit by one cycle, when that cell first becomes a candidate
+in the cycle after the drop, which the commit of the drop blocks.
 
 A selection that a stale flag made without credit always ends in a drop.
 ``stale_q`` of a flow is cleared only by the drop of its one cell and by the
@@ -1092,10 +1096,10 @@ formation arrays with the restarted xorshift half (the seed advanced once, a zer
 seed counting as 1) and the new channel. A formation of that flow still in flight keeps neither its state
 write-back nor its array write of the xorshift half, as the state write-back is
 suppressed today, and the cell it places is stale. The cell in the scheduler keeps
-its due and position. Up to ``w + 2`` it is selected only on a channel with
-credit. From ``w + 3`` the stale flag of its position makes its channel a
-candidate whatever the credit (see Stale flags), and it competes with the other
-offers by due and channel as any offer does. When it is committed it is dropped:
+its due and position. On a channel with credit it is selected as any cell. On a
+channel without credit it is selected from ``w + 3`` on by the stale flag of its
+position, in a cycle in which no channel with credit offers (see Stale flags).
+When it is committed it is dropped:
 no consume, ``TX_DROPPED`` counts, the queue is popped, and the commit of
 ``c + 1`` is blocked as after any commit. A drop needs the same commit
 conditions as a choice (a valid selection, the run live, no quiesce and
@@ -1106,7 +1110,8 @@ the select stage of ``c + 1`` uses the replacement item of the order stage of
 to the enable bit and to the half, channel and profile number of the formation. The drop clears
 ``stale_q[flow]`` at the end of ``c``, and this clear wins over a set by a write in
 ``c``, whose entry the replacement already uses. A drop's clear of ``linked_q``
-likewise wins over any set of that flow in ``c``. Stale, linked and enable each
+likewise wins over any set of that flow in ``c``. The replacement is therefore
+not stale, and its stale flag, read from ``stale_q`` after the clear, is clear. Stale, linked and enable each
 have their own write enables, so the table write, the drop and the start
 sequencer never share a port of one field.
 
@@ -1195,7 +1200,12 @@ accepted in the finish state takes its slip and due test in its own run.
      - for idle after ``FlushDrainCycles + 1`` (7) cycles
 
 A start event that fires in the finish or flush state is ignored, as the
-specification requires, and its arm bit clears as it fires.
+specification requires, and its arm bit clears as it fires. With ``tready`` high
+the finish ends by ``n + 16``. A cell committed in ``n`` waits at most for the 8
+beats that the port still has to send from ``n`` and then sends its own 8 at
+most, so the builder is idle by ``n + 15``. ``RUNNING`` then clears by ``n + 24``,
+and by ``n + 10`` when the port has nothing to send at the stop. Software arms a
+start after ``STATUS`` shows ``RUNNING`` clear.
 
 A ``RESYNC`` quiesce blocks commits from ``b + 1``. The order and select stages keep
 running. In the ``LOAD`` cycle the credit manager predicts ``CREDIT_INIT`` for the
@@ -1278,9 +1288,9 @@ may be committed in ``c + 2``.
 A stale cell on a channel without credit. Flow 7 is enabled on channel 2, whose
 counter is 0, and its cell heads wheel queue 2. A write performed in ``w`` moves
 the flow to channel 5. ``stale_q[7]`` is set at the end of ``w`` and the head's
-stale flag at the end of ``w + 1``, so the select stage of ``w + 2`` takes
-channel 2 as a candidate. With no earlier offer on another candidate channel,
-the commit of ``w + 3`` drops the cell and no commit takes place in ``w + 4``.
+stale flag at the end of ``w + 1``, so the select stage of ``w + 2`` may take
+channel 2. If no channel with credit offers in ``w + 3``, the commit of ``w + 3``
+drops the cell and no commit takes place in ``w + 4``.
 The replacement is formed in ``w + 4`` from the new entry with ``I = I_j`` and
 placed in ``w + 5`` on channel 5, where it is chosen with that channel's credit.
 
@@ -1386,9 +1396,10 @@ selection, channel order from one-hot picks of order bits, the credit mask and a
 and forming cells' channels, registered beside the binary ones, and the order
 of two channels' offers is looked up for every pairing of wheel and late heads
 beside the choice between them, so neither a channel decode nor the head choice
-sits in front of the order lookup. The credit mask takes the heads' stale flags
-from registers and picks each channel's candidate bit by the head choice, beside
-the same pick of the offer order. The order stage's successor compares sit
+sits in front of the order lookup. The credit mask keeps its credited set and adds a
+drop bit per channel from the registered stale flags, picked by the head choice
+beside the same pick of the offer order, and the two sets are chosen between by
+whether the credited set is empty. The order stage's successor compares sit
 behind the delta read of the selection's flow and its forward from F2, and the
 formation's successor due behind the same read. In ``make synth`` on 730ccdc
 every one of these paths meets, and the worst path of the schedulers (+13.3

@@ -405,11 +405,12 @@ its late-queue head. Of two offers the smaller due cycle wins, the wheel queue o
 tie. The port holds at most one chosen cell that has not yet started. In cycle
 ``c`` a cell is chosen when that slot is empty or its cell presents its first beat
 in cycle ``c``, the run is active and the port is not quiesced. The cell chosen is
-the offer with the smallest due cycle among the candidate channels, the lower
-channel on a tie. A channel is a candidate when its credit counter is above zero,
-and also when its offer is a stale cell whose write was performed in cycle
-``c - 3`` or earlier (see below). Choosing takes one credit of that port and
-channel in cycle ``c``, except when the chosen cell is stale.
+the offer with the smallest due cycle among channels whose credit counter is above
+zero, the lower channel on a tie. When no such channel has an offer, the offers
+of stale cells whose write was performed in cycle ``c - 3`` or earlier compete in
+the same way on the channels without credit, and the one chosen is dropped (see
+below). Choosing takes one credit of that port and channel in cycle ``c``, except
+when the chosen cell is stale.
 
 A chosen cell presents its first beat in the first cycle ``s >= max(D, c + 2)`` in
 which every beat of the previous cell on the port has been accepted before ``s``.
@@ -434,20 +435,20 @@ placement of the written flow itself does not delay the write.
 A write to the entry of a flow whose cell is in the scheduler changes its
 configuration at once, and that cell is stale from the cycle ``w`` in which the
 write is performed. A stale cell keeps its due cycle and its place in the queues
-of its old channel and is offered there as before. In cycles ``w`` to ``w + 2``
-it is chosen only when that channel has credit. From cycle ``w + 3`` on, its
-channel is a candidate whenever the stale cell is the channel's offer, whatever
-the counter, and the cell competes with the other candidates' offers by due cycle
-and channel as any offer does. A later write to the same flow does not move that
-cycle. A stale cell that is chosen is dropped without a credit (port counter
+of its old channel and is offered there as before. On a channel with credit it
+is chosen by due cycle and channel like any offer. On a channel without credit it
+can be chosen from cycle ``w + 3`` on, and only in a cycle in which no channel
+with credit has an offer. A later write to the same flow does not move ``w``. A
+stale cell that is chosen is dropped without a credit (port counter
 ``TX_DROPPED``). A write performed in the cycle in which that cell would be
 chosen comes first, so the cell is dropped. The drop takes the place of a choice.
 It needs the same conditions as a choice apart from credit, and no cell is chosen
 in that cycle or the next. If the flow is still enabled, its next
 cell is formed from the new configuration in the cycle after the drop and placed
-in the cycle after that, and its ideal time is the dropped cell's. A stale cell
-behind another cell in a queue of its old channel is offered only when the cells
-ahead of it have left. Enabling a flow
+in the cycle after that, and its ideal time is the dropped cell's. A write
+performed in the cycle of the drop is part of that configuration, so the new cell
+is not stale. A stale cell behind another cell in a queue of its old channel is
+offered only when the cells ahead of it have left. Enabling a flow
 that has no cell in the scheduler places a first cell with
 ``I_0 = w + 2 + start offset``, where ``w`` is the cycle the write is performed. It is
 placed in cycle ``w + 3``, or ``w + 4`` when a cell was chosen or dropped in cycle
