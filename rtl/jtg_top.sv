@@ -132,6 +132,7 @@ module jtg_top
   channel_t consume_channel[NUM_PORTS];
   logic [NumChannels-1:0] offer[NUM_PORTS];
   logic [NUM_PORTS-1:0] port_idle;
+  logic ports_idle;
   logic [NUM_PORTS-1:0] credit_overflow;
   logic credit_overflow_error;
   logic credit_starved_error;
@@ -253,6 +254,9 @@ module jtg_top
       .starved_error_o  (credit_starved_error)
   );
 
+  // a run stop waits for the last beat of every port
+  assign ports_idle = &port_idle;
+
   // transmit and receive ports
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     desc_commit_t desc;
@@ -281,6 +285,7 @@ module jtg_top
         .time_i           (time_now),
         .events_i         (events),
         .init_done_i      (init_done_q),
+        .ports_idle_i     (ports_idle),
         .desc_o           (desc),
         .desc_store_o     (desc_store),
         .desc_valid_o     (desc_valid),

@@ -14,6 +14,7 @@ module jtg_sched
     input  time_word_t                       time_i,
     input  time_events_t                     events_i,
     input  logic                             init_done_i,
+    input  logic                             ports_idle_i,
     // credit manager
     input  logic         [  NumChannels-1:0] credit_ok_i,
     input  logic         [  NumChannels-1:0] credit_next_ok_i,
@@ -55,6 +56,7 @@ module jtg_sched
   logic live;
   logic live_next;
   logic clear;
+  logic flushing;
   logic start_busy;
   cycle_t run_cycle;
   logic table_flow;
@@ -77,6 +79,7 @@ module jtg_sched
       .rst_ni          (rst_ni),
       .events_i        (events_i),
       .init_done_i     (init_done_i),
+      .ports_idle_i    (ports_idle_i),
       .sweep_o         (sweep),
       .sweep_index_o   (sweep_count),
       .sweep_profiles_o(sweep_profiles),
@@ -86,6 +89,7 @@ module jtg_sched
       .live_next_o     (live_next),
       .clear_o         (clear),
       .running_o       (running_o),
+      .flushing_o      (flushing),
       .run_cycle_o     (run_cycle),
       .apply_busy_o    (apply_busy_o),
       .table_req_i     (table_req_i),
@@ -106,7 +110,7 @@ module jtg_sched
 
   assign run_cycle_o = run_cycle;
   assign start_o     = start;
-  assign flushing_o  = clear;
+  assign flushing_o  = flushing;
 
   // selection record, registered by the select stage
   logic sel_valid;
@@ -148,6 +152,8 @@ module jtg_sched
   cycle_t place_due;
   logic zero_slip;
   logic [FlowBits-1:0] zero_slip_flow;
+  logic [StaleReads-1:0][FlowBits-1:0] stale_read_flow;
+  logic [StaleReads-1:0] stale_read;
 
   jtg_sched_form #(
       .FLOWS_PER_PORT(FLOWS_PER_PORT)
@@ -199,7 +205,9 @@ module jtg_sched
       .table_done_o         (flow_done),
       .table_data_o         (flow_data),
       .zero_slip_o          (zero_slip),
-      .zero_slip_flow_o     (zero_slip_flow)
+      .zero_slip_flow_o     (zero_slip_flow),
+      .stale_read_flow_i    (stale_read_flow),
+      .stale_read_o         (stale_read)
   );
 
   jtg_sched_profile u_profile (
@@ -322,6 +330,9 @@ module jtg_sched
   logic [NumChannels-1:0] wheel_two;
   cycle_t [NumChannels-1:0] late_second_due;
   logic [NumChannels-1:0] late_moved;
+  logic [NumChannels-1:0] move_stale;
+  logic [NumChannels-1:0] wheel_stale;
+  logic [NumChannels-1:0] late_stale;
 
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
     localparam int unsigned WheelLink = WheelLinks + channel;
@@ -357,6 +368,13 @@ module jtg_sched
         .wheel_two_o       (wheel_two[channel]),
         .late_second_due_o (late_second_due[channel]),
         .late_head_moved_o (late_moved[channel]),
+        .head_stale_i      (stale_read[StaleWheel+channel]),
+        .late_head_stale_i (stale_read[StaleLate+channel]),
+        .merge_stale_i     (stale_read[StaleMerge+channel]),
+        .second_stale_i    (stale_read[StaleSecond]),
+        .move_stale_i      (move_stale[channel]),
+        .wheel_stale_o     (wheel_stale[channel]),
+        .late_stale_o      (late_stale[channel]),
         .link_wheel_o      (link_write[WheelLink]),
         .link_wheel_flow_o (link_flow[WheelLink]),
         .link_wheel_next_o (link_next[WheelLink]),
@@ -373,6 +391,7 @@ module jtg_sched
   cycle_t [HoldingEntries-1:0] hold_due;
   logic [HoldingEntries-1:0][HoldingEntries-1:0] hold_older;
   logic [HoldingEntries-1:0] hold_free;
+  logic [HoldingEntries-1:0] hold_stale;
 
   jtg_sched_hold #(
       .FLOWS_PER_PORT(FLOWS_PER_PORT)
@@ -386,14 +405,30 @@ module jtg_sched
       .place_channel_hot_i(place_channel_hot),
       .place_due_i        (place_due),
       .move_i             (move_item),
+      .stale_i            (stale_read[StaleItem+:HoldItems]),
       .valid_o            (hold_valid),
       .flow_o             (hold_flow),
       .channel_o          (hold_channel),
       .channel_hot_o      (hold_channel_hot),
       .due_o              (hold_due),
       .older_o            (hold_older),
-      .free_o             (hold_free)
+      .free_o             (hold_free),
+      .stale_o            (hold_stale)
   );
+
+  // flows whose stale bits the flags of the next cycle take
+  for (genvar channel = 0; channel < NumChannels; channel++) begin : g_stale_read
+    assign stale_read_flow[StaleWheel+channel] = wheel_flow[channel];
+    assign stale_read_flow[StaleLate+channel]  = late_flow[channel];
+    assign stale_read_flow[StaleMerge+channel] = merge_head[channel];
+  end
+
+  for (genvar index = 0; index < HoldingEntries; index++) begin : g_stale_read_hold
+    assign stale_read_flow[StaleItem+index] = hold_flow[index];
+  end
+
+  assign stale_read_flow[StaleSecond] = link_read_flow[0];
+  assign stale_read_flow[StaleItem+HoldingEntries] = place_flow;
 
   // order stage, for a commit two cycles later
   item_set_t [OrderItems-1:0] ahead;
@@ -469,6 +504,11 @@ module jtg_sched
       .forming_channel_hot_i(forming_channel_hot),
       .forming_due_i        (forming_due),
       .credit_next_ok_i     (credit_next_ok_i),
+      .wheel_stale_i        (wheel_stale),
+      .late_stale_i         (late_stale),
+      .hold_stale_i         (hold_stale),
+      .item_stale_i         (stale_read[StaleItem+:HoldItems]),
+      .move_stale_o         (move_stale),
       .offer_o              (offer_o),
       .move_o               (move),
       .move_flow_o          (move_flow),

@@ -144,6 +144,7 @@ module jtg_sched_commit
   end
 
   `JTG_ASSERT(ConsumeWithCredit, consume_valid_o |-> credit_ok_i[consume_channel_o])
+  `JTG_ASSERT(DropWithoutCredit, commit && !credit_ok_i[sel_channel_i] |-> stale_i)
   `JTG_ASSERT(NoChoiceWhenQuiesced, quiesce_i |-> !consume_valid_o)
   `JTG_ASSERT(BuilderBusyAfterChoice, consume_valid_o |=> !desc_ready_i)
   `JTG_ASSERT(RefillOfSelected, (refill_i & ~(commit ? sel_any : '0)) == '0)

@@ -63,7 +63,10 @@ module jtg_sched_form
     output logic                            table_done_o,
     output logic        [TableDataBits-1:0] table_data_o,
     output logic                            zero_slip_o,
-    output logic        [     FlowBits-1:0] zero_slip_flow_o
+    output logic        [     FlowBits-1:0] zero_slip_flow_o,
+    // stale bits of the flows at the heads and entries
+    input  logic        [   StaleReads-1:0][FlowBits-1:0] stale_read_flow_i,
+    output logic        [   StaleReads-1:0]               stale_read_o
 );
 
   // flow and ideal RAMs
@@ -196,7 +199,9 @@ module jtg_sched_form
       .enable_offset_o  (enable_offset_o),
       .enable_half_o    (enable_half),
       .enable_channel_o (enable_channel),
-      .enable_profile_o (enable_profile)
+      .enable_profile_o (enable_profile),
+      .stale_read_flow_i(stale_read_flow_i),
+      .stale_read_o     (stale_read_o)
   );
 
   // Formation slot: the commit, then the run start, then the enable. Only the RAM addresses

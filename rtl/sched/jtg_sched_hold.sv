@@ -18,6 +18,8 @@ module jtg_sched_hold
     input  cycle_t                                             place_due_i,
     // movers of this cycle, the entries and the cell placed now
     input  hold_set_t                                          move_i,
+    // stale bits read now for the entries and the cell placed now
+    input  hold_set_t                                          stale_i,
     // entries
     output logic      [HoldingEntries-1:0]                     valid_o,
     output logic      [HoldingEntries-1:0][      FlowBits-1:0] flow_o,
@@ -26,7 +28,8 @@ module jtg_sched_hold
     output cycle_t    [HoldingEntries-1:0]                     due_o,
     // entry placed before each other entry, and the entry a placement takes
     output logic      [HoldingEntries-1:0][HoldingEntries-1:0] older_o,
-    output logic      [HoldingEntries-1:0]                     free_o
+    output logic      [HoldingEntries-1:0]                     free_o,
+    output logic      [HoldingEntries-1:0]                     stale_o
 );
 
   logic [HoldingEntries-1:0] valid_q;
@@ -35,6 +38,7 @@ module jtg_sched_hold
   logic [HoldingEntries-1:0][NumChannels-1:0] channel_hot_q;
   cycle_t [HoldingEntries-1:0] due_q;
   logic [HoldingEntries-1:0][HoldingEntries-1:0] older_q;
+  logic [HoldingEntries-1:0] stale_q;
 
   // A placed cell that stays takes the lowest entry free at the start of the cycle, never one
   // that a move frees, so the order stage knows its entry from the valid bits alone.
@@ -68,6 +72,7 @@ module jtg_sched_hold
 
   always_ff @(posedge clk_i) begin
     for (int index = 0; index < HoldingEntries; index++) begin
+      stale_q[index] <= insert[index] ? stale_i[HoldingEntries] : stale_i[index];
       if (insert[index]) begin
         flow_q[index]        <= place_flow_i;
         channel_q[index]     <= place_channel_i;
@@ -88,6 +93,7 @@ module jtg_sched_hold
   assign due_o         = due_q;
   assign older_o       = older_q;
   assign free_o        = free;
+  assign stale_o       = stale_q;
 
   // at most five entries held at the end of a cycle, and only present cells move
   `JTG_ASSERT(HoldingRoom, !(&valid_q))

@@ -46,6 +46,14 @@ package jtg_sched_pkg;
   // holding entries and the cell placed now, as the holding unit sees them
   localparam int unsigned HoldItems = HoldingEntries + 1;
 
+  // reads of the stale bits for the flags of the heads and entries
+  localparam int unsigned StaleWheel = 0;
+  localparam int unsigned StaleLate = NumChannels;
+  localparam int unsigned StaleMerge = 2 * NumChannels;
+  localparam int unsigned StaleSecond = 3 * NumChannels;
+  localparam int unsigned StaleItem = StaleSecond + 1;
+  localparam int unsigned StaleReads = StaleItem + HoldItems;
+
   typedef logic [OrderItems-1:0] item_set_t;
   typedef logic [HoldItems-1:0] hold_set_t;
 
@@ -85,11 +93,12 @@ package jtg_sched_pkg;
     QueueMore  = 2'd3
   } queue_size_e;
 
-  typedef enum logic [1:0] {
-    RunIdle  = 2'd0,
-    RunPlace = 2'd1,
-    RunLive  = 2'd2,
-    RunFlush = 2'd3
+  typedef enum logic [2:0] {
+    RunIdle   = 3'd0,
+    RunPlace  = 3'd1,
+    RunLive   = 3'd2,
+    RunFlush  = 3'd3,
+    RunFinish = 3'd4
   } run_state_e;
 
   // how the formation pipeline finds the ideal time of the cell it forms

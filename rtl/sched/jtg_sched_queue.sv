@@ -41,6 +41,15 @@ module jtg_sched_queue
     output logic                  wheel_two_o,
     output cycle_t                late_second_due_o,
     output logic                  late_head_moved_o,
+    // stale bits read now for the flows that can head each queue in the next cycle, and the
+    // registered flags of the heads
+    input  logic                  head_stale_i,
+    input  logic                  late_head_stale_i,
+    input  logic                  merge_stale_i,
+    input  logic                  second_stale_i,
+    input  logic                  move_stale_i,
+    output logic                  wheel_stale_o,
+    output logic                  late_stale_o,
     // next pointer writes, the late ones made by holding entry
     output logic                  link_wheel_o,
     output logic   [FlowBits-1:0] link_wheel_flow_o,
@@ -61,6 +70,7 @@ module jtg_sched_queue
     queue_size_e         size;
     logic [FlowBits-1:0] tail;
     logic                refill;
+    logic                head_stale;
   } queue_t;
 
   queue_t wheel_q;
@@ -70,7 +80,7 @@ module jtg_sched_queue
   logic [FlowBits-1:0] refill_next_q;
 
   // pop of the head, with a refill of the second from three cells on
-  function automatic queue_t pop_head(queue_t queue);
+  function automatic queue_t pop_head(queue_t queue, logic second_stale);
     queue_t updated;
     updated = queue;
     updated.second.valid = 1'b0;
@@ -81,11 +91,13 @@ module jtg_sched_queue
       end
       QueueTwo: begin
         updated.head = queue.second;
+        updated.head_stale = second_stale;
         updated.size = QueueOne;
       end
       default: begin
-        updated.head   = queue.second;
-        updated.refill = 1'b1;
+        updated.head       = queue.second;
+        updated.head_stale = second_stale;
+        updated.refill     = 1'b1;
       end
     endcase
     return updated;
@@ -132,7 +144,7 @@ module jtg_sched_queue
 
   function automatic queue_t merge_list(queue_t queue, logic merge, logic single, logic pair,
                                         logic [FlowBits-1:0] head, logic [FlowBits-1:0] second,
-                                        logic [FlowBits-1:0] tail, cycle_t due);
+                                        logic [FlowBits-1:0] tail, cycle_t due, logic head_stale);
     queue_t updated;
     updated = queue;
     if (merge) begin
@@ -140,6 +152,7 @@ module jtg_sched_queue
       unique case (queue.size)
         QueueEmpty: begin
           updated.head   = '{valid: 1'b1, flow : head, due: due};
+          updated.head_stale = head_stale;
           updated.second = '{valid: !single, flow : second, due: due};
           updated.size   = single ? QueueOne : (pair ? QueueTwo : QueueMore);
         end
@@ -157,7 +170,7 @@ module jtg_sched_queue
 
   // move of a holding entry
   function automatic queue_t move_cell(queue_t queue, logic move, logic [FlowBits-1:0] flow,
-                                       cycle_t due);
+                                       cycle_t due, logic stale);
     queue_t updated;
     updated = queue;
     if (move) begin
@@ -165,6 +178,7 @@ module jtg_sched_queue
       unique case (queue.size)
         QueueEmpty: begin
           updated.head = '{valid: 1'b1, flow : flow, due: due};
+          updated.head_stale = stale;
           updated.size = QueueOne;
         end
         QueueOne: begin
@@ -179,6 +193,20 @@ module jtg_sched_queue
     return updated;
   endfunction
 
+  // Each head's flag is read again in every cycle, so a kept head takes its own read.
+  queue_t wheel_read;
+  queue_t late_read;
+
+  always_comb begin
+    wheel_read            = wheel_now;
+    wheel_read.head_stale = head_stale_i;
+    late_read             = late_now;
+    late_read.head_stale  = late_head_stale_i;
+  end
+
+  assign wheel_stale_o = wheel_q.head_stale;
+  assign late_stale_o  = late_q.head_stale;
+
   // The commit arrives late, so each queue's next state is formed with and without its pop
   // from registers, and the pop picks one in front of the registers.
 
@@ -187,16 +215,17 @@ module jtg_sched_queue
   queue_t wheel_kept_d;
   queue_t wheel_popped_d;
 
-  assign wheel_popped = pop_head(wheel_now);
+  assign wheel_popped = pop_head(wheel_read, second_stale_i);
   assign wheel_kept_d = merge_list(
-      wheel_now,
+      wheel_read,
       merge_i,
       merge_single,
       merge_pair,
       merge_head_i,
       merge_second_i,
       merge_tail_i,
-      merge_due_i
+      merge_due_i,
+      merge_stale_i
   );
   assign wheel_popped_d = merge_list(
       wheel_popped,
@@ -206,7 +235,8 @@ module jtg_sched_queue
       merge_head_i,
       merge_second_i,
       merge_tail_i,
-      merge_due_i
+      merge_due_i,
+      merge_stale_i
   );
   assign wheel_d = pop_wheel_i ? wheel_popped_d : wheel_kept_d;
 
@@ -226,10 +256,10 @@ module jtg_sched_queue
   logic   take_mover;
 
   assign take_mover = !late_now.head.valid;
-  assign late_popped = pop_head(late_now);
-  assign late_kept_d = move_cell(late_now, move_i, move_flow_i, move_due_i);
-  assign late_popped_d = take_mover ? late_now : move_cell(
-      late_popped, move_i, move_flow_i, move_due_i
+  assign late_popped = pop_head(late_read, second_stale_i);
+  assign late_kept_d = move_cell(late_read, move_i, move_flow_i, move_due_i, move_stale_i);
+  assign late_popped_d = take_mover ? late_read : move_cell(
+      late_popped, move_i, move_flow_i, move_due_i, move_stale_i
   );
   assign late_d = pop_late_i ? late_popped_d : late_kept_d;
 

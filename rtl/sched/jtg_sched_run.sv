@@ -12,6 +12,7 @@ module jtg_sched_run
     input  logic                             rst_ni,
     input  time_events_t                     events_i,
     input  logic                             init_done_i,
+    input  logic                             ports_idle_i,
     // initialization sweep of the tables
     output logic                             sweep_o,
     output logic         [    SweepBits-2:0] sweep_index_o,
@@ -23,6 +24,7 @@ module jtg_sched_run
     output logic                             live_next_o,
     output logic                             clear_o,
     output logic                             running_o,
+    output logic                             flushing_o,
     output cycle_t                           run_cycle_o,
     output logic                             apply_busy_o,
     // table requests by table, and the response of the one addressed
@@ -65,6 +67,7 @@ module jtg_sched_run
   logic [$clog2(FlushDrainCycles+1)-1:0] flush_count_q;
   logic start;
   logic live;
+  logic idle_q;
 
   assign start = events_i.start && state_q == RunIdle && init_done_i && !sweep;
   assign live  = state_q == RunPlace || state_q == RunLive;
@@ -80,10 +83,15 @@ module jtg_sched_run
         end
         RunPlace, RunLive: begin
           if (events_i.stop) begin
-            state_q       <= RunFlush;
-            flush_count_q <= '0;
+            state_q <= RunFinish;
           end else if (state_q == RunPlace && !start_busy_i) begin
             state_q <= RunLive;
+          end
+        end
+        RunFinish: begin
+          if (idle_q) begin
+            state_q       <= RunFlush;
+            flush_count_q <= '0;
           end
         end
         default: begin
@@ -93,6 +101,16 @@ module jtg_sched_run
           end
         end
       endcase
+    end
+  end
+
+  // The idle of every port is taken only from the second finish cycle on, because a cell
+  // committed in the stop cycle reaches the builder's slot only at its end.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= 1'b0;
+    end else begin
+      idle_q <= ports_idle_i && state_q == RunFinish;
     end
   end
 
@@ -109,8 +127,9 @@ module jtg_sched_run
   assign start_o     = start;
   assign live_o      = live;
   assign live_next_o = start || (live && !events_i.stop);
-  assign clear_o     = state_q == RunFlush;
+  assign clear_o     = state_q == RunFinish || state_q == RunFlush;
   assign running_o   = state_q != RunIdle;
+  assign flushing_o  = state_q == RunFlush;
 
   // the shadow refill after an apply is reported busy for NumProfiles cycles
   logic [ProfileBits:0] apply_count_q;

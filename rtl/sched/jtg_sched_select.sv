@@ -45,6 +45,12 @@ module jtg_sched_select
     input  cycle_t                                             forming_due_i,
     // credit of the next cycle
     input  logic      [   NumChannels-1:0]                     credit_next_ok_i,
+    // stale flags of the heads and entries, and the stale bits of the movers read now
+    input  logic      [   NumChannels-1:0]                     wheel_stale_i,
+    input  logic      [   NumChannels-1:0]                     late_stale_i,
+    input  logic      [HoldingEntries-1:0]                     hold_stale_i,
+    input  hold_set_t                                          item_stale_i,
+    output logic      [   NumChannels-1:0]                     move_stale_o,
     output logic      [   NumChannels-1:0]                     offer_o,
     // movers of this cycle, by channel and by holding item
     output logic      [   NumChannels-1:0]                     move_o,
@@ -76,6 +82,7 @@ module jtg_sched_select
   channel_set_t [ViewItems-1:0] hot_of;
   logic [ViewItems-1:0][FlowBits-1:0] flow_of;
   cycle_t [ViewItems-1:0] due_of;
+  view_set_t stale_of;
 
   always_comb begin
     for (int channel = 0; channel < NumChannels; channel++) begin
@@ -92,6 +99,8 @@ module jtg_sched_select
       flow_of[ViewLate+channel] = late_flow_i[channel];
       due_of[ViewWheel+channel] = wheel_due_i[channel];
       due_of[ViewLate+channel] = late_due_i[channel];
+      stale_of[ViewWheel+channel] = wheel_stale_i[channel];
+      stale_of[ViewLate+channel] = late_stale_i[channel];
     end
     for (int index = 0; index < HoldingEntries; index++) begin
       item_of[ViewHold+index] = item_set_t'(1) << (ItemHold + index);
@@ -100,6 +109,7 @@ module jtg_sched_select
       hot_of[ViewHold+index] = hold_channel_hot_i[index];
       flow_of[ViewHold+index] = hold_flow_i[index];
       due_of[ViewHold+index] = hold_due_i[index];
+      stale_of[ViewHold+index] = hold_stale_i[index];
     end
     item_of[ViewPlaced] = item_set_t'(1) << (ItemForming);
     present[ViewPlaced] = placed_i;
@@ -107,12 +117,14 @@ module jtg_sched_select
     hot_of[ViewPlaced] = placed_channel_hot_i;
     flow_of[ViewPlaced] = placed_flow_i;
     due_of[ViewPlaced] = placed_due_i;
+    stale_of[ViewPlaced] = 1'b0;
     item_of[ViewForming] = forming_drop_i ? item_set_t'(1) << (ItemReplacement) : item_set_t'(1) << (ItemSuccessor);
     present[ViewForming] = forming_i;
     channel_of[ViewForming] = forming_channel_i;
     hot_of[ViewForming] = forming_channel_hot_i;
     flow_of[ViewForming] = forming_flow_i;
     due_of[ViewForming] = forming_due_i;
+    stale_of[ViewForming] = 1'b0;
   end
 
   // order bits and eligibility of this cycle's cells, picked from the registered ones, and the
@@ -191,17 +203,19 @@ module jtg_sched_select
   assign move_item_o = mover;
 
   always_comb begin
-    move_o      = '0;
-    move_flow_o = '0;
-    move_due_o  = '0;
+    move_o       = '0;
+    move_flow_o  = '0;
+    move_due_o   = '0;
+    move_stale_o = '0;
     for (int index = 0; index < HoldItems; index++) begin
       item_flow_o[index]    = flow_of[ViewHold+index];
       item_channel_o[index] = channel_of[ViewHold+index];
       for (int channel = 0; channel < NumChannels; channel++) begin
         if (mover[index] && hot_of[ViewHold+index][channel]) begin
-          move_o[channel]      = 1'b1;
-          move_flow_o[channel] = flow_of[ViewHold+index];
-          move_due_o[channel]  = due_of[ViewHold+index];
+          move_o[channel]       = 1'b1;
+          move_flow_o[channel]  = flow_of[ViewHold+index];
+          move_due_o[channel]   = due_of[ViewHold+index];
+          move_stale_o[channel] = item_stale_i[index];
         end
       end
     end
@@ -216,6 +230,7 @@ module jtg_sched_select
   logic [NumChannels-1:0] wheel_ok;
   logic [NumChannels-1:0] take_late;
   logic [NumChannels-1:0] offer_ok;
+  logic [NumChannels-1:0] late_stale;
 
   always_comb begin
     for (int channel = 0; channel < NumChannels; channel++) begin
@@ -242,6 +257,7 @@ module jtg_sched_select
         late_first[channel][item] = ahead[item][ViewWheel+channel];
       end
       late_first[channel] = late_first[channel] & late_pick[channel];
+      late_stale[channel] = (late_pick[channel] & stale_of) != '0;
       take_late[channel] = late_ok[channel] && (!wheel_ok[channel] || late_first[channel] != '0);
       offer_ok[channel] = wheel_ok[channel] || late_ok[channel];
       pick[channel] = take_late[channel] ? late_pick[channel] : view_set_t'(1) << (ViewWheel + channel);
@@ -309,12 +325,23 @@ module jtg_sched_select
     end
   end
 
-  // smallest due among channels with credit, the lower channel on a tie
+  // Smallest due among channels with credit, the lower channel on a tie. Only when none of them
+  // offers, the flagged stale offers of channels without credit compete for a drop. The head
+  // choice picks each channel's drop bit beside its pick of the offer order, so the winner search
+  // waits no longer than before.
+  logic [NumChannels-1:0] credited;
+  logic [NumChannels-1:0] droppable;
   logic [NumChannels-1:0] candidate;
   logic [NumChannels-1:0] winner;
 
+  assign credited = offer_ok & credit_next_ok_i;
+
   always_comb begin
-    candidate = offer_ok & credit_next_ok_i;
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      droppable[channel] = take_late[channel] ? late_ok[channel] && late_stale[channel] :
+          wheel_ok[channel] && wheel_stale_i[channel];
+    end
+    candidate = (credited != '0) ? credited : droppable;
     for (int channel = 0; channel < NumChannels; channel++) begin
       winner[channel] = candidate[channel];
       for (int other = 0; other < NumChannels; other++) begin
@@ -397,6 +424,9 @@ module jtg_sched_select
 
   `JTG_ASSERT(MoveOrderCopy, before_move_i == before_i)
   `JTG_ASSERT(WinnerOneHot, $onehot0(winner))
-  `JTG_ASSERT(WinnerHasCredit, |winner |-> |(winner & credit_next_ok_i))
+  `JTG_ASSERT(WinnerHasCreditOrStale,
+              (winner & ~credit_next_ok_i & ~((take_late & late_stale) | (~take_late & wheel_stale_i)))
+              == '0)
+  `JTG_ASSERT(CreditedFirst, credited != '0 |-> candidate == credited)
 
 endmodule

@@ -59,7 +59,10 @@ module jtg_sched_table
     output logic        [             17:0] enable_offset_o,
     output half_t                           enable_half_o,
     output channel_t                        enable_channel_o,
-    output logic        [  ProfileBits-1:0] enable_profile_o
+    output logic        [  ProfileBits-1:0] enable_profile_o,
+    // stale bits of the flows at the heads and entries, for their flags in the next cycle
+    input  logic        [   StaleReads-1:0][FlowBits-1:0] stale_read_flow_i,
+    output logic        [   StaleReads-1:0]               stale_read_o
 );
 
   localparam int unsigned WordBits = AxilDataBits;
@@ -216,6 +219,10 @@ module jtg_sched_table
         enable_q[table_flow_q] <= table_setup_q.enable;
       end
     end
+  end
+
+  for (genvar index = 0; index < StaleReads; index++) begin : g_stale_read
+    assign stale_read_o[index] = stale_q[stale_read_flow_i[index]];
   end
 
   // numbers given back at stop
