@@ -13,6 +13,7 @@ ONE = 1 << FRAC_BITS
 CHOICE_LEAD = 2
 PLACEMENT_DELAY = 2
 PLACEMENT_THRESHOLD = 8
+STALE_LEAD = 3
 START_EXTRA = 16
 GAP_MAX = (1 << 40) - 1
 MASK32 = (1 << 32) - 1
@@ -79,6 +80,7 @@ class Flow:
         self.paced = False
         self.linked = False
         self.stale = False
+        self.stale_since = None
 
     def words(self):
         word0 = int(self.enable) | self.channel << 1 | self.profile << 4 | self.tag << 16
@@ -117,6 +119,7 @@ class Model:
         self.performed = []
         self.written_in = {}
         self.start_at = None
+        self.dropped = []
 
     def reset_queues(self):
         self.wheel = [[] for _ in range(CHANNELS)]
@@ -132,12 +135,14 @@ class Model:
     # a flow entry written while running, performed in cycle c
     def write_flow(self, new, c):
         old = self.flows[new.index]
-        for name in ("ideal", "gap", "paced", "linked", "stale"):
+        for name in ("ideal", "gap", "paced", "linked", "stale", "stale_since"):
             setattr(new, name, getattr(old, name))
         self.flows[new.index] = new
         self.slips[new.index] = [0, 0, 0, 0]
         self.written_in[new.index] = c
         if old.linked:
+            if not old.stale:
+                new.stale_since = c
             new.stale = True
         elif self.running and new.enable and not self.start_pending(new.index, c):
             new.linked = True
@@ -245,6 +250,7 @@ class Model:
         self.start_at = c - 1
         for flow in self.flows:
             flow.stale = False
+            flow.stale_since = None
             flow.linked = False
 
     def stop(self):
@@ -261,11 +267,14 @@ class Model:
         for flow in self.flows:
             flow.linked = False
             flow.stale = False
+            flow.stale_since = None
         staged = self.staged
         accepts = self.accepts
+        port_free = self.port_free
         self.reset_queues()
         self.staged = staged
         self.accepts = accepts
+        self.port_free = port_free
 
     # one cycle: formation, placement, holding moves, then the choice
     def begin(self, c):
@@ -306,6 +315,15 @@ class Model:
             offers[channel] = best
         return offers
 
+    def exempt(self, cell, c):
+        """A stale cell whose write was performed by c - 3 may be dropped without credit."""
+        flow = self.flows[cell.flow]
+        return flow.stale and flow.stale_since <= c - STALE_LEAD
+
+    def idle(self, c):
+        """The builder stand-in has no chosen cell waiting and no beat to send after cycle c."""
+        return (self.staged is None or self.staged[1] <= c) and c >= self.port_free - 1
+
     def choose(self, c, quiesced=False):
         """Returns (cell, dropped) or None."""
         if self.staged is not None and self.staged[1] == c:
@@ -316,12 +334,14 @@ class Model:
         if not self.running or quiesced or not self.ready or self.last_choice == c - 1:
             return None
         offers = self.offers(c)
+        # channels with credit come first, and only without them a stale offer is dropped
+        candidates = [offer for channel, offer in enumerate(offers) if offer is not None and self.credit[channel] > 0]
+        if not candidates:
+            candidates = [offer for offer in offers if offer is not None and self.exempt(offer[1], c)]
         best = None
-        for channel in range(CHANNELS):
-            if offers[channel] is None or self.credit[channel] <= 0:
-                continue
-            if best is None or offers[channel][1].due < best[1].due:
-                best = offers[channel]
+        for offer in candidates:
+            if best is None or offer[1].due < best[1].due:
+                best = offer
         if best is None:
             return None
         queue, cell = best
@@ -333,7 +353,9 @@ class Model:
         self.last_choice = c
         if flow.stale:
             flow.stale = False
+            flow.stale_since = None
             self.to_form.append((cell.flow, "drop", None))
+            self.dropped.append((c, cell.flow, cell.channel))
             return cell, True
         self.credit[cell.channel] -= 1
         start = max(cell.due, c + 2, self.port_free)
@@ -373,7 +395,7 @@ class Model:
                 times.append(self.wheel[channel][0][0] - CHOICE_LEAD)
             for cell in self.holding[channel]:
                 times.append(cell.due - CHOICE_LEAD)
-            if self.late[channel] and self.credit[channel] > 0:
+            if self.late[channel] and (self.credit[channel] > 0 or self.flows[self.late[channel][0].flow].stale):
                 return c + 1
         if self.to_form or self.to_place or self.accepts or self.writes or self.requests or self.enables:
             return c + 1
@@ -398,6 +420,7 @@ class Bench:
         self.actions = collections.defaultdict(list)
         self.store_expected = None
         self.checks = collections.defaultdict(list)
+        self.busy_until = None
 
     async def reset(self):
         dut = self.dut
@@ -409,6 +432,7 @@ class Bench:
                      "table_id_i", "table_index_i", "table_data_i"):
             getattr(dut, name).value = 0
         dut.init_done_i.value = 0
+        dut.ports_idle_i.value = 1
         Clock(dut.clk_i, CLOCK_PS, unit="ps").start(start_high=False)
         await ClockCycles(dut.clk_i, 3)
         await FallingEdge(dut.clk_i)
@@ -490,6 +514,7 @@ class Bench:
         dut = self.dut
         dut.desc_ready_i.value = 1
         dut.accept_valid_i.value = 0
+        dut.ports_idle_i.value = int(self.busy_until is None or self.cycle >= self.busy_until)
 
     def add_credit(self, cycle, channel, count):
         self.model.returns[cycle][channel] += count
@@ -506,6 +531,8 @@ class Bench:
         dut.credit_next_ok_i.value = sum(1 << channel for channel, ok in enumerate(model.credit_next(c)) if ok)
         dut.desc_ready_i.value = int(model.ready)
         dut.free_beats_i.value = min(max(model.planned - c, 0), 8)
+        # a test may hold the port busy past its last beat, as a tready held low does
+        dut.ports_idle_i.value = int(model.idle(c) and (self.busy_until is None or c >= self.busy_until))
         accepted = model.accept(c)
         if accepted is None:
             dut.accept_valid_i.value = 0

@@ -8,6 +8,7 @@ taken.
 """
 
 import cocotb
+from cocotb.triggers import FallingEdge
 
 from sched_bench import (
     ceil_ideal,
@@ -493,4 +494,196 @@ async def test_enable_due_before_zero(dut):
     assert bench.model.performed == [(-15, 20)], bench.model.performed
     chosen = [(c, due) for c, index, due, _ in bench.model.choices if index == 20][:2]
     assert chosen == [(-5, -3), (95, 97)], chosen
+    dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_stale_without_credit(dut):
+    """A flow moved off a channel without credit is dropped there and runs on its new channel.
+
+    Flow 9 waits on channel 2, whose counter is 0, with its cell due 100. The write moving it to
+    channel 5 is performed in 201, so the cell is dropped without credit in 204, and the
+    replacement keeps due 100 and leaves on channel 5, followed by the flow's cells at gap 10.
+    """
+    bench = await setup(dut, {0: Profile(CONSTANT, 64, 10 * ONE)})
+    await bench.set_flow(Flow(9, channel=2, offset=100))
+    credit = full_credit()
+    credit[2] = 0
+    credit[5] = 100
+    await bench.start(credit)
+    bench.actions[200].append(bench.write_live(Flow(9, channel=5, offset=100, seq=40)))
+    await bench.run(600)
+    assert bench.model.performed == [(201, 9)], bench.model.performed
+    assert bench.model.dropped == [(204, 9, 2)], bench.model.dropped
+    chosen = [(c, due) for c, index, due, _ in bench.model.choices if index == 9]
+    assert chosen[0] == (206, 100), chosen[:3]
+    assert len(chosen) >= 40 and chosen[-1][1] >= 550, (len(chosen), chosen[-1])
+    assert bench.drops_expected == [] and dut.drops_o.value.to_unsigned() == 1
+    dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_stale_drop_order(dut):
+    """Drops without credit compete with offers by due and channel once a quiesce ends.
+
+    Flows 10 to 13 are due in 300, 300, 300 and 302 on channels 3, 2, 0 and 1, and channels 2 and
+    3 have no credit. Flows 10 and 11 are rewritten during a quiesce that lasts from 280 to 419.
+    From 420 the channels with credit go first, flow 12 (due 300, channel 0) and then flow 13
+    (due 302). In 424 no channel with credit offers, so flow 11's cell (channel 2) is dropped
+    ahead of flow 10's (channel 3, same due). Each replacement has credit on its new channel and
+    is chosen before the next drop.
+    """
+    bench = await setup(dut, {0: Profile(CONSTANT, 64, 1000 * ONE)})
+    for flow, channel, offset in ((10, 3, 300), (11, 2, 300), (12, 0, 300), (13, 1, 302)):
+        await bench.set_flow(Flow(flow, channel=channel, offset=offset))
+    credit = full_credit()
+    credit[2] = 0
+    credit[3] = 0
+    await bench.start(credit)
+    bench.actions[350].append(bench.write_live(Flow(10, channel=4, offset=300, seq=10)))
+    bench.actions[360].append(bench.write_live(Flow(11, channel=6, offset=300, seq=20)))
+    await bench.run(800, quiesce=lambda c: 280 <= c < 420)
+    assert bench.model.performed == [(351, 10), (361, 11)], bench.model.performed
+    assert bench.model.dropped == [(424, 11, 2), (428, 10, 3)], bench.model.dropped
+    first = [(c, index, due) for c, index, due, _ in bench.model.choices if c < 440]
+    assert first == [(420, 12, 300), (422, 13, 302), (426, 11, 300), (430, 10, 300)], first
+    assert bench.drops_expected == [] and dut.drops_o.value.to_unsigned() == 2
+    dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_stale_late_without_credit(dut):
+    """Stale cells in a late queue and at a wheel head of a channel without credit.
+
+    Channel 1 has one credit, which flow 20 spends in 98, so its successor due 106 waits in the
+    late queue. Flow 22, due 110, heads channel 1's wheel queue and is rewritten first (performed
+    in 201). It is not its channel's offer while flow 20's earlier cell waits, so it stays until
+    flow 20 is rewritten too (performed in 301). Flow 24's cell due 306 has credit and goes first
+    in 304, so flow 20's cell is dropped in 306. Its replacement and the cells after it, due from
+    106 on with credit on channel 5, then keep every commit until the flow has caught up, and
+    flow 22's cell is dropped only in 516. Flow 24 spends channel 4's one credit in 148 and is rewritten in 149, while its
+    successor is formed, so that successor is placed stale and dropped from the late queue in 154.
+    """
+    bench = await setup(dut, {0: Profile(CONSTANT, 64, 6 * ONE), 1: Profile(CONSTANT, 64, 1000 * ONE)})
+    await bench.set_flow(Flow(20, channel=1, offset=100))
+    await bench.set_flow(Flow(22, channel=1, profile=1, offset=110))
+    await bench.set_flow(Flow(24, channel=4, offset=150))
+    credit = full_credit()
+    credit[1] = 1
+    credit[4] = 1
+    await bench.start(credit)
+    bench.actions[148].append(bench.write_live(Flow(24, channel=3, offset=150, seq=30)))
+    bench.actions[200].append(bench.write_live(Flow(22, channel=6, profile=1, offset=110, seq=50)))
+    bench.actions[300].append(bench.write_live(Flow(20, channel=5, offset=100, seq=70)))
+    await bench.run(700)
+    assert bench.model.performed == [(149, 24), (201, 22), (301, 20)], bench.model.performed
+    assert bench.model.dropped == [(154, 24, 4), (306, 20, 1), (516, 22, 1)], bench.model.dropped
+    assert bench.drops_expected == [] and dut.drops_o.value.to_unsigned() == 3
+    for flow, dropped in ((20, 306), (22, 516), (24, 154)):
+        assert any(c > dropped and index == flow for c, index, _, _ in bench.model.choices), flow
+    dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_stop_waits_for_port(dut):
+    """A stop keeps the run active while the port is busy, and ignores a start until it has flushed.
+
+    The port reports busy for 280 cycles after the stop fires. RUNNING stays set and FLUSHING clear
+    meanwhile, and a start in that time and one during the flush are ignored. The flush starts two
+    cycles after the port is idle again and lasts seven cycles, and a start after it is taken.
+    """
+    bench = await setup(dut, {0: Profile(CONSTANT, 128, 10 * ONE)})
+    await bench.set_flow(Flow(1, channel=0, offset=100))
+    await bench.start(full_credit())
+    await bench.run(300)
+    stop = bench.cycle
+    idle = stop + 281
+    bench.busy_until = idle
+    await bench.step(stop=True)
+    bench.model.stop()
+
+    def pulse(value):
+        def action(c):
+            dut.start_i.value = value
+        return action
+
+    for cycle in (stop + 100, idle + 4):
+        bench.actions[cycle].append(pulse(1))
+        bench.actions[cycle + 1].append(pulse(0))
+    seen = []
+    while bench.cycle < idle + 12:
+        c = bench.cycle
+        await bench.step()
+        seen.append((c, int(dut.running_o.value), int(dut.flushing_o.value)))
+    states = {c: (running, flushing) for c, running, flushing in seen}
+    assert all(states[c] == (1, 0) for c in range(stop + 1, idle + 2)), seen[:4]
+    assert all(states[c] == (1, 1) for c in range(idle + 2, idle + 9)), [states[c] for c in range(idle, idle + 10)]
+    assert all(states[c] == (0, 0) for c in range(idle + 9, idle + 12))
+    bench.busy_until = None
+    await FallingEdge(dut.clk_i)
+    dut.stop_i.value = 0
+    bench.drive_idle()
+    await bench.start(full_credit())
+    await bench.run(300)
+    assert any(c > 0 and index == 1 for c, index, _, _ in bench.model.choices[-20:])
+    dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_stale_rewritten_at_drop(dut):
+    """A second write performed in the cycle of a drop without credit is taken by the replacement.
+
+    Flow 11 waits on channel 2 without credit. The write moving it to channel 6 is performed in
+    201 and the cell is dropped in 204, the cycle in which a second write (sequence 90) is
+    performed. The drop's clear of the stale bit wins, so the replacement, formed from the second
+    entry, is chosen and not dropped again.
+    """
+    bench = await setup(dut, {0: Profile(CONSTANT, 64, 50 * ONE)})
+    await bench.set_flow(Flow(11, channel=2, offset=100))
+    credit = full_credit()
+    credit[2] = 0
+    await bench.start(credit)
+    bench.actions[200].append(bench.write_live(Flow(11, channel=6, offset=100, seq=70)))
+    bench.actions[203].append(bench.write_live(Flow(11, channel=6, offset=100, seq=90)))
+    await bench.run(400)
+    assert bench.model.performed == [(201, 11), (204, 11)], bench.model.performed
+    assert bench.model.dropped == [(204, 11, 2)], bench.model.dropped
+    chosen = [(c, due) for c, index, due, _ in bench.model.choices if index == 11]
+    assert chosen[0] == (206, 100), chosen[:3]
+    assert bench.drops_expected == [] and dut.drops_o.value.to_unsigned() == 1
+    dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_stale_drops_yield(dut):
+    """Stale cells without credit are dropped only in cycles in which no channel with credit offers.
+
+    Flow 40 runs at line rate on channel 5 from cycle 150, while the cells of flows 0 to 15, due
+    100 to 115, wait on channel 3 without credit and are moved to channel 4 one by one. None of
+    them is dropped while flow 40 runs, and every cell of flow 40 leaves at its due. Flow 40 is
+    disabled from 401 on, and then the sixteen stale cells are dropped and their flows run on
+    channel 4.
+    """
+    bench = await setup(dut, {0: Profile(CONSTANT, 64, 2 * ONE), 1: Profile(CONSTANT, 64, 1000 * ONE)})
+    await bench.set_flow(Flow(40, channel=5, offset=150))
+    for index in range(16):
+        await bench.set_flow(Flow(index, channel=3, profile=1, offset=100 + index))
+    credit = full_credit()
+    credit[3] = 0
+    await bench.start(credit)
+    for index in range(16):
+        bench.actions[160 + 6 * index].append(
+            bench.write_live(Flow(index, channel=4, profile=1, offset=100 + index, seq=100 + index)))
+    bench.actions[400].append(bench.write_live(Flow(40, enable=False, channel=5)))
+    await bench.run(800)
+    performed = dict((flow, c) for c, flow in bench.model.performed)
+    assert performed[40] == 401, bench.model.performed
+    sent = [(due, start) for _, index, due, start in bench.model.choices if index == 40]
+    assert len(sent) > 120 and all(start == due for due, start in sent), sent[:4]
+    dropped = [(c, index) for c, index, _ in bench.model.dropped if index != 40]
+    assert sorted(index for _, index in dropped) == list(range(16)), dropped
+    assert all(c > 401 for c, _ in dropped), dropped
+    for index in range(16):
+        assert any(flow == index for _, flow, _, _ in bench.model.choices), index
+    assert bench.drops_expected == [] and dut.drops_o.value.to_unsigned() == 17
     dut._log.info("checked %d choices", bench.checked)
