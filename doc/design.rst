@@ -477,14 +477,15 @@ entry takes the read of the placed cell when a placement fills it and its own
 read otherwise. The cell placed in ``s`` and the cell in F1 have no flag. Neither
 can be stale by a write performed up to ``c - 3``, because a write to a flow in
 its commit cycle or earlier is forwarded to that commit, which drops the old cell
-and forms the new one from the written entry, and no write is performed while an
-enable is pending.
+and forms the new one from the written entry, the start forms a flow from its
+entry as written up to the slot, and no write is performed while an enable is
+pending.
 
 A drop without credit takes two commit cycles, so it must not take them from a
 cell with credit. The select stage therefore ranks the stale offers of channels
 without credit below every offer of a channel with credit. The credited set is
-the old candidate set, offer and predicted credit flag, and does not wait for the
-head choice. Each channel's drop bit is formed for both heads, the wheel head's
+the old candidate set, the offering channels with the predicted credit flag, and
+does not wait for the head choice. Each channel's drop bit is formed for both heads, the wheel head's
 eligibility and flag, and the late head's presence and the flag of the picked
 late item, found from the late pick in the same way as the late head's order
 bits. The head choice of step 3 picks one, beside its pick of the offer order.
@@ -495,7 +496,7 @@ in the cycle after the drop, which the commit of the drop blocks.
 
 A selection that a stale flag made without credit always ends in a drop.
 ``stale_q`` of a flow is cleared only by the drop of its one cell and by the
-flush, so the commit of ``s + 1`` still finds the bit set, and the commit stage
+clear after a stop, so the commit of ``s + 1`` still finds the bit set, and the commit stage
 checks by assertion that every commit without credit is a drop. A stale cell in
 a position behind another cell of its channel is not seen by the flags and
 waits for the cells ahead of it (see the known issues).
