@@ -84,8 +84,9 @@ Function
 --------
 
 No functional fault of the current build is known, and
-``dv/known_failing.txt`` lists no test. One limit of the emission rule is
-listed here because it can hold a flow back for good.
+``dv/known_failing.txt`` lists no test. Two limits of the emission rule are
+listed here, because one can hold a flow back for good and the other can delay
+a cell with credit.
 
 .. list-table::
    :header-rows: 1
@@ -99,6 +100,13 @@ listed here because it can hold a flow back for good.
        channel's offer. If a cell of another flow ahead of it waits for credit
        that never returns, the written flow sends nothing until a stop
        (interface specification, Emission rule).
+   * - A drop without credit can delay a cell with credit by one cycle
+     - A stale cell on a channel without credit is dropped only in a cycle in
+       which no channel with credit offers, but the drop blocks the next cycle
+       as any commit does. A cell that first becomes an offer in that cycle is
+       chosen one cycle later, and its first beat can slip by one cycle.
+       Avoiding it would need the eligibility of the cycle after the choice in
+       the select stage, a third due compare for each item of the order stage.
 
 Verification
 ------------
