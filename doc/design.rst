@@ -235,19 +235,6 @@ at placement and migration. A slot's lists then fill both head positions of an
 empty wheel queue without a next-pointer read. All cells of one slot list share
 the slot's due.
 
-A placement and the migration walk never append to the same range in one cycle.
-A range opens for direct placement only after its coarse slot has migrated, and a
-placement due in the block being migrated joins the migration walk's list, as
-today. Placement reads and writes the placement copy of its range, migration
-those of the range it fills, so each copy sees at most one read and one write a
-cycle, and the write goes to both copies of its range. The scanner frees a slot
-by clearing its live bit, not by a write. Two appends to one slot in consecutive
-cycles are chained by forwarding: the second takes the first one's write data in
-place of the read data, which is one cycle old. The address compare of that
-forward is made in the read cycle, against the write of that cycle, and
-registered, so the word select that feeds the slot write and the link write
-starts at a flop.
-
 Each queue also keeps its size class, one of empty, one cell, two cells and three
 or more. A merge or move sets the class from the class it finds and the size of
 the list it brings, as the table below gives, and never compares with the
@@ -303,6 +290,161 @@ the cycle the choice commits that same cell (the holding entry was selected as t
 channel's late head) removes the entry and leaves the late queue empty. The due
 store is written in F2 and read by refills. A refill that reads the address being
 written takes the write data.
+
+Wheel and migration
+~~~~~~~~~~~~~~~~~~~
+
+The fine wheel has 1,024 slots of one cycle in four ranges of 256 slots, and
+the coarse wheel has 1,024 slots of one block each. Block ``b`` is the run
+cycles ``256 b`` to ``256 b + 255``, and its cells go to fine range ``b mod 4``.
+The scanner reads slot ``s`` in run cycle ``s - 6``. The open block is the last
+block that takes placements straight into the fine wheel. A placement due in
+the open block or below it is written to its fine slot, one due in the block
+being migrated is appended to the migration, and a later one is linked into
+the coarse list of its block.
+
+Placement reads and writes the placement copy of its range, migration those
+of the range it fills, so each copy sees at most one read and one write a
+cycle, and the write goes to both copies of its range. A placement and the
+migration never use the same range in one cycle, because the blocks open for
+placement and the migrating block fall in different ranges. The scanner frees
+a slot by clearing its live bit, not by a write. Two appends to one slot in
+consecutive cycles are chained by forwarding: the second takes the first one's
+write data in place of the read data, which is one cycle old. The address
+compare of that forward is made in the read cycle, against the write of that
+cycle, and registered, so the word select that feeds the slot write and the
+link write starts at a flop.
+
+The migration of block ``m``, the block after the open one, is triggered when
+no migration is pending or running and the migration look-ahead has reached
+the open block. With the previous migration ended, this is run cycle
+``256 m - 774``, in which the scanner enters block ``m - 3``.
+
+.. list-table:: Migration of one block
+   :header-rows: 1
+   :widths: 16 60
+
+   * - Cycle
+     - Work
+   * - trigger ``T``
+     - the block after the open block becomes the migrating block
+   * - pending, from ``T + 1``
+     - waits for a cycle ``S`` without a coarse placement and reads the coarse
+       slot in it. Placements fall in at most three consecutive cycles, so
+       ``S <= T + 4``
+   * - load ``S + 1``
+     - the coarse list arrives, forwarded from a coarse write of ``S``. From
+       here on a placement due in the block is an append
+   * - walk, from ``S + 2``
+     - the walker holds one flow a cycle, reads its slot information and its
+       next pointer, and stops after the list tail
+   * - fine read, walk plus 1
+     - the fine slot of the walked flow is read in the migrating range
+   * - fine write, walk plus 2
+     - the flow is appended to its channel list in the slot, and the link
+       from the list's old tail is written
+   * - open ``X``
+     - the first cycle after the load with the walker idle and no append. The
+       block becomes the open block at the end of ``X``
+   * - end ``X + 1``
+     - the last fine write lands, and the migration ends. The next one can
+       be triggered in ``X + 2``
+
+An append made while the walker holds a flow, or in the load cycle behind a
+list that is not empty, is linked behind the list tail and walked like the
+coarse cells. When the walker holds the tail in the cycle of the append, it
+takes the appended flow next, from the placement itself. An append made once
+the walker has gone idle takes the direct path instead: its fine read is
+issued in the cycle after the placement from the placement registers, and its
+write in the cycle after that, through the fine write stage of the walk. The
+walker is idle in the cycle of the placement, so no walked flow reads the
+range in the cycle of the direct read. The walker never starts again once it
+is idle, so an append never restarts the walk and the block opens in the first
+cycle without an append.
+
+A placement in ``X + 1``, the first one into the open block, reads its slot in
+``X + 1`` and writes it in ``X + 2``. No migration read falls in ``X + 1``,
+because neither the walker nor an append fed one in ``X``, and the
+migration's last write in ``X + 1`` reaches the placement through the chain
+forward. Every cell due in the block therefore lands in placement order: the
+coarse list, then the walked appends, then the direct appends, then the fine
+placements.
+
+.. list-table:: Migration state
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Meaning
+   * - ``open_block_q``
+     - 40
+     - the open block, ``FineRanges - 2`` after reset and clear
+   * - ``migrate_block_q``
+     - 40
+     - the block being migrated
+   * - ``migrate_pending_q``
+     - 1
+     - triggered, coarse read not yet issued
+   * - ``migrate_active_q``
+     - 1
+     - from the load to the end of the migration
+   * - ``migrate_drain_q``
+     - 1
+     - the block is open and the last fine write lands in this cycle
+   * - ``walk_valid_q``, ``walk_flow_q``
+     - 1, 9
+     - the walker's flow
+   * - ``list_tail_q``
+     - 9
+     - the tail of the list being walked
+   * - ``migrate_info_q``
+     - 1
+     - fine read of a walked flow, slot from the slot information RAM
+   * - ``append_read_q``
+     - 1
+     - fine read of a direct append, slot from the placement registers
+   * - ``migrate_fine_q``
+     - 1
+     - fine write, with the flow, channel, slot, chain and live bit
+
+A reset or a clear empties the wheel in any cycle of a migration. It clears the
+pending, active and drain flags, the walker and every fine stage, the live bits
+of both wheels and the open block, so nothing of the migration is written
+after it. The lists left in the next pointers are never read again.
+
+The migration of block ``m`` ends by run cycle ``256 m - 255`` for every
+placement stream, which is 249 cycles before the scanner reads the block's
+first slot. The bound follows from three facts.
+
+* Every cell a migration moves, whether from the coarse list or appended, is
+  due in its block and cannot be chosen before the scanner reaches that block.
+  A flow has at most one cell in the scheduler, so a migration moves at most
+  ``FLOWS_PER_PORT`` cells.
+* From ``S + 2`` to ``X - 1`` every cycle walks a cell or takes a direct append,
+  so a migration that moves ``W`` cells opens its block in ``X <= T + 6 + W``,
+  and the next trigger is at most ``W + 8`` cycles after ``T``.
+* Two cells of one flow are placed only with a commit of the first cell
+  between them, and commits are at least two cycles apart. A cell due in block
+  ``m0`` or later is committed no earlier than run cycle ``256 m0 - 2``.
+
+Take a run of back-to-back migrations of blocks ``m0`` to ``m0 + k``, each but the
+first triggered by the end of the one before, and the first triggered on time
+in ``256 m0 - 774``. The number of cells they move is at most ``512 + C``, where
+``C`` is the number of commits from ``256 m0 - 2`` to the opening ``X`` of block
+``m0 + k``, and ``X <= 256 m0 - 768 + 8 k + 512 + C``. If ``X < 256 m0 - 2``, then
+``C = 0`` and ``X <= 256 m0 - 256 + 8 k``. Otherwise ``C <= (X - 256 m0 + 4) / 2``,
+which gives ``X <= 256 m0 - 508 + 16 k``, and this is at least ``256 m0 - 2``
+only for ``k >= 32``. In both cases ``X <= 256 (m0 + k) - 256``, and the last
+write lands one cycle later. The run start places its flows before the scan
+starts, when no migration runs, and an enable places a cell only for a flow
+without one, so both are covered by the first and third facts. A direct append
+placed in run cycle ``t`` is written in ``t + 2``, long before its slot is
+scanned.
+
+Assertions check that a migration is pending or active only while the scanner
+is below its block, that every fine write of the migration reaches its slot
+before the scanner reads it, and that the open block is never below the
+scanner.
 
 Order stage
 ~~~~~~~~~~~
@@ -968,8 +1110,8 @@ requests lie on the data side, which starts at the request registers.
 
 No reader needs a write of its own cycle. A refill pops a queue of three or more
 cells, whose second is not its tail, so no merge or move writes ``next[second]``
-in that cycle, and an assertion in the scheduler checks this. A walker that waits
-at the tail when a placement appends takes the appended flow from the placement
+in that cycle, and an assertion in the scheduler checks this. A walker that holds
+the tail in the cycle of an append takes the appended flow from the placement
 itself. The single-writer assertion checks the requests at the unit's inputs.
 A reset clears the request valid bits, so a request of the cycle before the
 reset is not written, which no read can see because every list is empty after a
