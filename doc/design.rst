@@ -358,7 +358,11 @@ the walker has gone idle takes the direct path instead: its fine read is
 issued in the cycle after the placement from the placement registers, and its
 write in the cycle after that, through the fine write stage of the walk. The
 walker is idle in the cycle of the placement, so no walked flow reads the
-range in the cycle of the direct read. The walker never starts again once it
+range in the cycle of the direct read. The slot's live bit is taken from the
+placement cycle, and the slot counts as live as well when the placement's
+chain compare found a write of that slot in the placement cycle, which the
+live bit does not show until the next cycle. A write in the cycle of the
+direct read is forwarded like that of any other append. The walker never starts again once it
 is idle, so an append never restarts the walk and the block opens in the first
 cycle without an append.
 

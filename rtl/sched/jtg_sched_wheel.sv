@@ -300,6 +300,13 @@ module jtg_sched_wheel
   assign migrate_chain = range_write[migrate_range] &&
       range_write_addr[migrate_range] == info_read_data.slot;
 
+  // direct append, read from the placement registers a cycle after its placement
+  logic append_read_q;
+  logic append_chain;
+
+  assign append_chain = range_write[migrate_range] &&
+      range_write_addr[migrate_range] == place_slot_q[RangeSlotBits-1:0];
+
   always_comb begin
     if (migrate_chain_q) begin
       migrate_word = last_write_data_q[migrate_range];
@@ -322,6 +329,10 @@ module jtg_sched_wheel
     range_write      = '0;
     range_write_addr = '0;
     range_write_data = '0;
+    if (append_read_q) begin
+      range_read[migrate_range] = 1'b1;
+      range_read_addr[migrate_range] = place_slot_q[RangeSlotBits-1:0];
+    end
     if (place_fine) begin
       range_read[place_due_i[FineSlotBits-1:RangeSlotBits]] = 1'b1;
       range_read_addr[place_due_i[FineSlotBits-1:RangeSlotBits]] = place_due_i[RangeSlotBits-1:0];
@@ -483,31 +494,32 @@ module jtg_sched_wheel
   );
 
   // migrating list, held in flops while it is walked
-  logic list_valid_q;
   logic [FlowBits-1:0] list_tail_q;
-  logic list_valid;
+  logic list_load;
   logic [FlowBits-1:0] list_head;
   logic [FlowBits-1:0] list_tail;
+  logic append_join;
+  logic append_direct;
   logic walk_valid_d;
   logic [FlowBits-1:0] walk_flow_d;
+  logic migrate_drain_q;
   logic migrate_done;
   logic migrate_next;
 
-  always_comb begin
-    list_valid = list_valid_q;
-    list_head  = coarse_old.head;
-    list_tail  = list_tail_q;
-    if (migrate_load_q) begin
-      list_valid = coarse_old_valid;
-      list_tail  = coarse_old.tail;
-    end
-  end
+  assign list_load = migrate_load_q && coarse_old_valid;
+  assign list_head = coarse_old.head;
+  assign list_tail = migrate_load_q ? coarse_old.tail : list_tail_q;
 
-  // the walker follows the list one entry a cycle and waits at its tail
+  // An append joins the list only while the walker still has it to walk. Once the walker is idle
+  // an append goes straight to the fine stages, so appends at line rate cannot hold the block shut.
+  assign append_join = place_append && (walk_valid_q || list_load);
+  assign append_direct = place_append && !append_join;
+
+  // the walker follows the list one entry a cycle and stops after its tail
   always_comb begin
     walk_valid_d = walk_valid_q;
     walk_flow_d  = walk_flow_q;
-    if (migrate_load_q && list_valid) begin
+    if (list_load) begin
       walk_valid_d = 1'b1;
       walk_flow_d  = list_head;
     end else if (walk_valid_q) begin
@@ -518,15 +530,14 @@ module jtg_sched_wheel
       end else begin
         walk_valid_d = 1'b0;
       end
-    end else if (place_append) begin
-      walk_valid_d = 1'b1;
-      walk_flow_d  = place_flow_i;
     end
   end
 
   assign walk_flow_o = walk_flow_q;
-  assign migrate_done = migrate_active_q && !migrate_load_q && !walk_valid_q && !migrate_info_q &&
-                        !migrate_fine_q && !place_append;
+  // The block opens with a fine read and a write still in flight. The migration stays active for
+  // one more cycle, in which its last write lands.
+  assign migrate_done = migrate_active_q && !migrate_drain_q && !migrate_load_q && !walk_valid_q &&
+                        !place_append;
   // the next block migrates once the previous one is done and its range is free
   assign migrate_next = scan_q && !migrate_active_q && !migrate_pending_q && !block_lt(
       ahead_block, open_block_q
@@ -538,17 +549,19 @@ module jtg_sched_wheel
       migrate_block_q   <= '0;
       migrate_pending_q <= 1'b0;
       migrate_active_q  <= 1'b0;
-      list_valid_q      <= 1'b0;
+      migrate_drain_q   <= 1'b0;
       walk_valid_q      <= 1'b0;
       migrate_info_q    <= 1'b0;
+      append_read_q     <= 1'b0;
       migrate_fine_q    <= 1'b0;
     end else if (clear_i) begin
       open_block_q      <= InitialOpenBlock;
       migrate_pending_q <= 1'b0;
       migrate_active_q  <= 1'b0;
-      list_valid_q      <= 1'b0;
+      migrate_drain_q   <= 1'b0;
       walk_valid_q      <= 1'b0;
       migrate_info_q    <= 1'b0;
+      append_read_q     <= 1'b0;
       migrate_fine_q    <= 1'b0;
     end else begin
       if (migrate_next) begin
@@ -558,29 +571,39 @@ module jtg_sched_wheel
         migrate_pending_q <= 1'b0;
         migrate_active_q  <= 1'b1;
       end else if (migrate_done) begin
+        open_block_q <= migrate_block_q;
+      end else if (migrate_drain_q) begin
         migrate_active_q <= 1'b0;
-        open_block_q     <= migrate_block_q;
       end
-      list_valid_q   <= (list_valid || place_append) && !migrate_done;
-      walk_valid_q   <= walk_valid_d;
-      migrate_info_q <= walk_valid_q;
-      migrate_fine_q <= migrate_info_q;
+      migrate_drain_q <= migrate_done;
+      walk_valid_q    <= walk_valid_d;
+      migrate_info_q  <= walk_valid_q;
+      append_read_q   <= append_direct;
+      migrate_fine_q  <= migrate_info_q || append_read_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (place_append) begin
+    if (append_join) begin
       list_tail_q <= place_flow_i;
     end else begin
       list_tail_q <= list_tail;
     end
     walk_flow_q         <= walk_flow_d;
     migrate_info_flow_q <= walk_flow_q;
-    migrate_flow_q      <= migrate_info_flow_q;
-    migrate_channel_q   <= info_read_data.channel;
-    migrate_slot_q      <= info_read_data.slot;
-    migrate_chain_q     <= migrate_chain;
-    migrate_live_q      <= fine_live_q[migrate_fine_slot];
+    if (append_read_q) begin
+      migrate_flow_q    <= place_flow_q;
+      migrate_channel_q <= place_channel_q;
+      migrate_slot_q    <= place_slot_q[RangeSlotBits-1:0];
+      migrate_chain_q   <= append_chain;
+      migrate_live_q    <= place_live_q || place_chain_q;
+    end else begin
+      migrate_flow_q    <= migrate_info_flow_q;
+      migrate_channel_q <= info_read_data.channel;
+      migrate_slot_q    <= info_read_data.slot;
+      migrate_chain_q   <= migrate_chain;
+      migrate_live_q    <= fine_live_q[migrate_fine_slot];
+    end
   end
 
   assign migrating_o = migrate_active_q || migrate_pending_q;
@@ -599,7 +622,7 @@ module jtg_sched_wheel
     link_write_o[LinkCoarse] = place_coarse_q && coarse_old_valid && !migrate_load_q;
     link_flow_o[LinkCoarse] = coarse_old.tail;
     link_next_o[LinkCoarse] = place_flow_q;
-    link_write_o[LinkAppend] = place_append && list_valid;
+    link_write_o[LinkAppend] = append_join;
     link_flow_o[LinkAppend] = list_tail;
     link_next_o[LinkAppend] = place_flow_i;
   end
@@ -656,6 +679,13 @@ module jtg_sched_wheel
   `JTG_ASSERT(MigrationBeforeScan, scan_q && (migrate_active_q || migrate_pending_q) |-> block_lt(
                                    scan_block, migrate_block_q))
   `JTG_ASSERT(OpenBeforeScan, scan_q |-> !block_lt(open_block_q, scan_block))
+  `JTG_ASSERT(MigrationLandsAhead, migrate_fine_q && scan_q |-> cycle_lt(
+                                   scan_slot, {migrate_block_q, migrate_slot_q}))
+  `JTG_ASSERT(MigrationFindsList, migrate_fine_q && !migrate_chain_q && !migrate_live_q |->
+                                  !fine_live_q[{migrate_range, migrate_slot_q}])
+  `JTG_ASSERT(OneMigrationRead, !(append_read_q && migrate_info_q))
+  `JTG_ASSERT(AppendReadAlone, append_read_q && place_fine |->
+                               place_due_i[FineSlotBits-1:RangeSlotBits] != migrate_range)
   `JTG_ASSERT_KNOWN(MergeKnown, merge_valid_o)
   `JTG_ASSERT(AheadInStep, ahead_slot == scan_slot + AheadLead - cycle_t'(ScanLead))
 
