@@ -728,6 +728,17 @@ Corner cases
        with four credits, and again while every return is held back. In
        ``test_top_full_ports`` all 256 flows of port 1 fall due in one cycle on a
        channel with 16 credits while every return is held back until run cycle 900.
+   * - A coarse block that placements reach at line rate while it migrates
+     - At 512 flows a port, the unit tests of ``test_sched`` place successors
+       one every two cycles into the block being migrated.
+       ``test_migration_appends_at_line_rate`` gives 408 flows successors late
+       in one block and 104 flows successors due 8 to 22 cycles after their
+       placement in the same block, ``test_migration_third_round`` runs every
+       flow at a gap of 1,100.5 cycles for three rounds, and
+       ``test_migration_long_list`` walks a coarse list of 256 cells while the
+       other 256 flows append to it. Every choice is compared with the model,
+       and the wheel's assertions require every migration to end, with its
+       last slot written, before the scanner reaches its block.
    * - A credit return in each cycle around a choice and around a resync load
      - ``test_credit_next_ok_positions`` of ``test_credit`` transfers a return in
        every cycle from ``c - 4`` to ``c + 3`` around a choice in ``c`` from one and

@@ -125,6 +125,82 @@ async def test_start_offsets_spread(dut):
 
 
 @cocotb.test()
+async def test_migration_appends_at_line_rate(dut):
+    """Successors placed at line rate into a migrating block, some of them due eight cycles later.
+
+    Groups of eight flows share a profile and start 2000 + group. The next cells of groups 0 to 50
+    fall late in the block of run cycles 2816 to 3071 and reach it one every two cycles while it
+    migrates. Those of groups 51 to 63 are due 8 to 22 cycles after placement in the same block,
+    and at 512 flows the first of them, flow 415 due in 2838, is due exactly eight cycles after it.
+    """
+    profiles = {group: Profile(CONSTANT, 64, 1000 * ONE - 3 * group * ONE // 4) for group in range(51)}
+    profiles.update({group: Profile(CONSTANT, 64, (22 + 15 * group) * ONE) for group in range(51, 64)})
+    bench = await setup(dut, profiles)
+    flows = bench.flows_per_port
+    for index in range(flows):
+        await bench.set_flow(Flow(index, channel=index % 8, profile=index // 8, offset=2000 + index // 8))
+    await bench.start([4000] * CHANNELS)
+    await bench.run(4000)
+    if flows == 512:
+        assert (415, 2838) in [(index, due) for _, index, due, _ in bench.model.choices]
+    dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_migration_long_list(dut):
+    """Half the flows start in one far block and the other half append to it at line rate while
+    its coarse list is walked, so the walk takes the appends behind the list and then ends."""
+    bench = await setup(dut, {0: Profile(CONSTANT, 64, 900 * ONE), 1: Profile(CONSTANT, 64, 1000 * ONE)})
+    flows = bench.flows_per_port
+    for index in range(flows):
+        if index % 2:
+            await bench.set_flow(Flow(index, channel=index % 8, profile=0, offset=2000 + index // 8))
+        else:
+            await bench.set_flow(Flow(index, channel=index % 8, profile=1, offset=2900 + index // 8))
+    await bench.start([4000] * CHANNELS)
+    await bench.run(4000)
+    dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_direct_appends_behind_walk(dut):
+    """Two direct appends in consecutive cycles, each into a slot whose walked cell lands in its
+    placement cycle.
+
+    The coarse list of the block of run cycles 2048 to 2303 holds flow 1 (due 2178) and flow 2 (due
+    2100). Its migration is triggered in 1274, and the walker holds flow 2, the list's tail, in 1278,
+    whose cell is written in 1280. Flow 3's successor (due 2178) is placed in 1279, when flow 1's
+    cell is written, and flow 4, enabled in 1277, in 1280 (due 2100, the channel of flow 2). Both
+    are direct appends and must keep the walked cells ahead of them in their slots.
+    """
+    bench = await setup(dut, {0: Profile(CONSTANT, 64, 3000 * ONE), 1: Profile(CONSTANT, 64, 899 * ONE)})
+    await bench.set_flow(Flow(1, channel=6, offset=2178))
+    await bench.set_flow(Flow(2, channel=3, offset=2100))
+    await bench.set_flow(Flow(3, channel=5, profile=1, offset=1279))
+    bench.actions[1276].append(bench.write_live(Flow(4, channel=3, offset=821)))
+    await bench.start(full_credit())
+    await bench.run(2400)
+    assert bench.model.performed == [(1277, 4)], bench.model.performed
+    chosen = sorted((due, index) for _, index, due, _ in bench.model.choices if 2000 < due < 2300)
+    assert chosen == [(2100, 2), (2100, 4), (2178, 1), (2178, 3)], chosen
+    dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_migration_third_round(dut):
+    """Every flow at one gap of 1100.5 from offsets 2000 + i/8, over three rounds at line rate."""
+    bench = await setup(dut, {0: Profile(CONSTANT, 64, 1100 * ONE + ONE // 2)})
+    flows = bench.flows_per_port
+    for index in range(flows):
+        await bench.set_flow(Flow(index, channel=index % 8, offset=2000 + index // 8))
+    await bench.start([4000] * CHANNELS)
+    await bench.run(6000)
+    rounds = sum(1 for _, index, _, _ in bench.model.choices if index == flows - 1)
+    assert rounds >= 3, rounds
+    dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
 async def test_restart(dut):
     """A stop then a second start: every flow starts again from its offset."""
     bench = await setup(dut, {0: Profile(CONSTANT, 64, 300 * ONE + 5)})
