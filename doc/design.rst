@@ -353,18 +353,19 @@ the open block. With the previous migration ended, this is run cycle
 An append made while the walker holds a flow, or in the load cycle behind a
 list that is not empty, is linked behind the list tail and walked like the
 coarse cells. When the walker holds the tail in the cycle of the append, it
-takes the appended flow next, from the placement itself. An append made once
-the walker has gone idle takes the direct path instead: its fine read is
-issued in the cycle after the placement from the placement registers, and its
-write in the cycle after that, through the fine write stage of the walk. The
-walker is idle in the cycle of the placement, so no walked flow reads the
-range in the cycle of the direct read. The slot's live bit is taken from the
-placement cycle, and the slot counts as live as well when the placement's
-chain compare found a write of that slot in the placement cycle, which the
-live bit does not show until the next cycle. A write in the cycle of the
-direct read is forwarded like that of any other append. The walker never starts again once it
-is idle, so an append never restarts the walk and the block opens in the first
-cycle without an append.
+takes the appended flow next, from the placement itself. An append made while
+the walker is idle, because the list has been walked or the coarse slot was
+empty, takes the direct path instead: its fine read is issued in the cycle
+after the placement from the placement registers, and its write in the cycle
+after that, through the fine write stage of the walk. The walker is idle in
+the cycle of the placement, so no walked flow reads the range in the cycle of
+the direct read. The slot's live bit is taken from the placement cycle, and
+the slot counts as live as well when the placement's chain compare found a
+write of that slot in the placement cycle, which the live bit does not show
+until the next cycle. A write in the cycle of the direct read is forwarded
+like that of any other append. The walker never starts again once it is idle,
+so an append never restarts the walk and the block opens in the first cycle
+without an append.
 
 A placement in ``X + 1``, the first one into the open block, reads its slot in
 ``X + 1`` and writes it in ``X + 2``. No migration read falls in ``X + 1``,
