@@ -170,7 +170,7 @@ Pipeline
      - ``c + 2``
      - placement of the successor, write-back of the flow, ideal and due RAMs,
        flop arrays
-     - ramp clamp compare, wheel read for a far placement
+     - low 40 bits of ``I + G``, wheel read for a far placement
 
 The choice never commits in two consecutive cycles, because a chosen cell cannot
 present its first beat in the cycle after its choice and a drop blocks the next
@@ -640,7 +640,8 @@ performed at most four cycles after it is issued.
      - flow word, ideal word, profile record from the registered bank
      - ``P = x[31:16] * B[39:24]`` from the registers, beside the RAM reads.
        ``G_{j+1}`` by kind: ``A``, ``A`` or ``B`` by ``position < N - 1``
-       (``N = 0`` counting as 1), the ramp state, or
+       (``N = 0`` counting as 1), ``A`` after a ramp restart and else the
+       stored ramp gap plus ``STEP`` clamped to ``B``, or
        ``min(A + P << 8, 2^40 - 1)``. ``D_{j+2} = (I + G + 2^24 - 1) >> 24``
        with ``I = I_{j+1}`` (or ``I_j`` for a replacement). The new delta,
        ``(f + G + 2^24 - 1 - [f != 0] 2^24) >> 24`` with ``f`` the fraction of
@@ -651,13 +652,13 @@ performed at most four cycles after it is issued.
        the carry out of ``A + P << 8``.
        The stored xorshift state advances once when the kind is random, and the
        new half is the upper half of the state advanced once more. Sequence
-       increment, ramp ``G + STEP``, next burst position (on/off only), length
-       clamp and beat count
+       increment, next burst position (on/off only), length clamp and beat
+       count
      - F2 registers: due, gap, ideal, flow word, new fields (delta, half,
        beats, paced, channel). Writes the cell store (tag, length, sequence)
    * - F2 ``c + 2``
      - F2 registers
-     - ramp clamp against ``B``, ``I_{j+2} = I + G``. Placement of the
+     - ``I_{j+2} = I + G``. Placement of the
        successor (or replacement): holding set if ``due < now + 8``, else the
        wheel
      - writes: flow RAM (state), ideal RAM (``I`` of the new cell and of its
@@ -676,13 +677,29 @@ except for the cell store write and the forming cell's due, which the order
 and select stages read in ``c + 1``.
 
 Synthesis builds an add operator as a ripple chain, which the wide sums of the
-formation cannot afford. The sums of the delta, ``A + P << 8``, the ramp step,
-the burst compare and the low 40 bits of ``I + G`` are therefore parallel-prefix
-adders (``jtg_prefix_adder``). The upper 32 bits of ``I + G`` are incremented in
-F1, and F2 picks them or ``I``'s own by the carry out of the low 40 bits.
+formation cannot afford. The sums of the delta, ``A + P << 8``, the ramp step
+and its clamp compare, the burst compare and the low 40 bits of ``I + G`` are
+therefore parallel-prefix adders (``jtg_prefix_adder``). The upper 32 bits of
+``I + G`` are incremented in F1, and F2 picks them or ``I``'s own by the carry
+out of the low 40 bits.
 That carry would select 64 bits (the ideal RAM's write data and the collision
 register), so each quarter of the upper bits takes it from an adder of its own,
 fed by register copies of the low 40 bits of ``I`` and of ``G``.
+
+The ramp state in the flow word is the gap ``G_k`` of the flow's last ramp
+cell, and F1 steps it with the ``STEP`` and ``B`` of the record it reads. Both candidates
+of the clamp are carried to the end of F1 in parallel. ``G_k + STEP`` is one
+prefix sum, its delta is a carry-save level of ``G_k``, ``STEP`` and ``d``
+followed by a prefix sum, and ``B`` has its plain delta. The clamp compare is
+the sign of ``G_k + STEP + ~B + s`` in 42 bits, a carry-save level and a prefix
+carry, where ``s`` is the sign of ``STEP``. The sign is set for a rising ramp
+when ``G_k + STEP <= B`` and for a falling one when ``G_k + STEP < B``, so its
+XNOR with ``s`` picks ``B`` for the gap and the delta. A restart (``A``) is
+picked last, by a select formed from registers and the flow word's restart
+bit. These paths have one carry-save level and one prefix network after the
+flow word and the record, as the random gap's have after the record, and the
+stepped delta has one carry-save level fewer than the random delta after the
+fraction. F2 writes the gap back as it was used.
 
 .. list-table:: Forwards of the formation
    :header-rows: 1
@@ -710,6 +727,10 @@ fed by register copies of the low 40 bits of ``I`` and of ``G``.
    * - flow RAM or ideal RAM word written in the cycle of its read
      - the write data is registered and replaces the read data in the next
        cycle. The start sequencer's word also takes a flow write of its slot
+   * - software read of the transmit flow table in the cycle of a write-back
+       of the same flow
+     - the read takes the registered write data, as F1 does, under a collision
+       flag of its own, so the table word is the entry after that write-back
    * - flow write's go condition
      - the pending write's flow is compared with the flow in F1 and the result
        registered, so the go condition of the next cycle is formed from
@@ -795,7 +816,9 @@ A profile apply between two formations of one flow. The spread read in the
 commit cycle and the registered bank both follow ``loc`` as an apply in that
 cycle leaves it, and the profile RAM returns the row of that bank in
 ``c + 1``. A formation therefore uses the table active in ``c + 1`` for the
-spread and the record alike, whatever apply falls between two formations. An
+spread and the record alike, whatever apply falls between two formations.
+The flow keeps only the gap of its last ramp cell, so a new ``STEP`` or ``B``
+also takes effect at the first cell formed after the apply. An
 apply in ``c + 1`` changes ``loc`` only from ``c + 2`` on, and a shadow write of
 ``c`` or ``c + 1`` goes to the bank not selected.
 
