@@ -345,7 +345,7 @@ def test_on_off_profile():
 def test_on_off_zero_burst_counts_as_one():
     state = FlowState(FlowConfig())
     profile = Profile(kind=KIND_ON_OFF, a=cycles(2), b=cycles(7), burst=0)
-    state.restart_profile(profile)
+    state.restart_profile()
     assert [next_gap(state, profile) for _ in range(3)] == [cycles(7)] * 3
 
 
@@ -361,15 +361,24 @@ def test_ramp_profile_down_and_hold():
 def test_ramp_up_stops_at_limit():
     state = FlowState(FlowConfig())
     profile = Profile(kind=KIND_RAMP, a=cycles(3), b=cycles(4), step=cycles(0.75))
-    state.restart_profile(profile)
+    state.restart_profile()
     gaps = [next_gap(state, profile) / (1 << 24) for _ in range(4)]
     assert gaps == [3, 3.75, 4, 4]
+
+
+def test_ramp_steps_with_the_active_profile():
+    state = FlowState(FlowConfig())
+    rising = Profile(kind=KIND_RAMP, a=cycles(20), b=cycles(40), step=cycles(2))
+    falling = Profile(kind=KIND_RAMP, a=cycles(25), b=cycles(10), step=(-cycles(3)) & ((1 << 40) - 1))
+    state.restart_profile()
+    gaps = [next_gap(state, rising) for _ in range(7)] + [next_gap(state, falling) for _ in range(9)]
+    assert [gap / (1 << 24) for gap in gaps] == [20, 22, 24, 26, 28, 30, 32, 29, 26, 23, 20, 17, 14, 11, 10, 10]
 
 
 def test_random_profile_gap():
     state = FlowState(FlowConfig(seed=0))
     profile = Profile(kind=KIND_RANDOM, a=cycles(4), b=cycles(16))
-    state.restart_profile(profile)
+    state.restart_profile()
     x = 1
     for _ in range(5):
         x = xorshift32(x)
@@ -386,7 +395,7 @@ def test_xorshift_vector():
 def test_random_gap_saturates():
     state = FlowState(FlowConfig(seed=0xFFFF_0000))
     profile = Profile(kind=KIND_RANDOM, a=(1 << 40) - 10, b=(0xFFFF << 24))
-    state.restart_profile(profile)
+    state.restart_profile()
     assert next_gap(state, profile) == (1 << 40) - 1
 
 

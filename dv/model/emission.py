@@ -166,10 +166,9 @@ class FlowState:
     in_scheduler: bool = False
     slip: SlipStats = field(default_factory=SlipStats)
 
-    def restart_profile(self, profile: Profile) -> None:
+    def restart_profile(self) -> None:
         self.burst_position = 0
-        self.ramp_gap = profile.a & GAP_MAX
-        self.ramp_restart = False
+        self.ramp_restart = True
         self.random_state = self.config.seed & MASK32 or 1
 
 
@@ -185,16 +184,16 @@ def next_gap(state: FlowState, profile: Profile) -> int:
         state.burst_position = state.burst_position + 1 if first else 0
         return gap & GAP_MAX
     if kind == KIND_RAMP:
-        gap = profile.a & GAP_MAX if state.ramp_restart else state.ramp_gap
-        state.ramp_restart = False
-        step = signed40(profile.step)
-        limit = profile.b & GAP_MAX
-        following = gap + step
-        if step >= 0:
-            following = min(following, limit)
+        # the last gap is stepped with the STEP and B of the table active now
+        if state.ramp_restart:
+            gap = profile.a & GAP_MAX
         else:
-            following = max(following, limit)
-        state.ramp_gap = following & GAP_MAX
+            step = signed40(profile.step)
+            limit = profile.b & GAP_MAX
+            gap = state.ramp_gap + step
+            gap = min(gap, limit) if step >= 0 else max(gap, limit)
+        state.ramp_restart = False
+        state.ramp_gap = gap
         return gap
     if kind == KIND_RANDOM:
         state.random_state = xorshift32(state.random_state)
@@ -305,7 +304,7 @@ class Emitter:
         state.next_seq = config.initial_seq & MASK32
         state.slip = SlipStats()
         state.generation += 1
-        state.restart_profile(self.active[config.profile & 63])
+        state.restart_profile()
 
     def write_profile(self, index: int, profile: Profile, cycle: int = None) -> None:
         """A shadow entry write, at once or in the step of cycle when one is given."""
@@ -598,7 +597,7 @@ class Emitter:
         state = self.flows[flow]
         if state.config.enable:
             state.generation += 1
-            state.restart_profile(self.active[state.config.profile & 63])
+            state.restart_profile()
             run_cycle = cycle - self.n0
             cell = self._form(flow, (state.config.start_offset & 0x3FFFF) << FRAC_BITS, run_cycle + 1)
             self._place(cell, run_cycle + PLACEMENT_DELAY, wheel=True)

@@ -24,6 +24,7 @@ from sched_bench import (
     RAMP,
     RANDOM,
     setup,
+    TABLE_FLOW,
     TABLE_PROFILE,
 )
 
@@ -493,4 +494,141 @@ async def test_enable_due_before_zero(dut):
     assert bench.model.performed == [(-15, 20)], bench.model.performed
     chosen = [(c, due) for c, index, due, _ in bench.model.choices if index == 20][:2]
     assert chosen == [(-5, -3), (95, 97)], chosen
+    dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_flow_read_meets_write_back(dut):
+    """Flow table reads during a run return the entry, also when performed with a write-back of their flow.
+
+    Four flows at gaps of 7, 9, 10.5 and 12 cycles, one of them with 128-byte cells, are read in
+    turn. Most reads are issued in the cycle after their flow's commit, so they are performed in
+    the cycle in which F2 writes back the formation of that commit, unless another commit takes
+    the read port then. Every response is checked and the reads that met their flow's write-back
+    are counted.
+    """
+    bench = await setup(dut, {0: Profile(CONSTANT, 64, 7 * ONE), 1: Profile(CONSTANT, 128, 9 * ONE),
+                              2: Profile(CONSTANT, 64, 10 * ONE + ONE // 2), 3: Profile(CONSTANT, 64, 12 * ONE)})
+    flows = [Flow(3, channel=0, profile=0, offset=40, seq=100, seed=0x1234),
+             Flow(17, channel=1, profile=3, offset=41, tag=0x11, seed=0x433BB9AB),
+             Flow(40, channel=2, profile=2, offset=45, seq=7, seed=12345),
+             Flow(9, channel=1, profile=1, offset=50, tag=0x2A, seq=0xFFFFFFF0)]
+    by_index = {flow.index: flow for flow in flows}
+    for flow in flows:
+        await bench.set_flow(flow)
+    await bench.start(full_credit())
+    form = dut.u_sched.u_form
+    total = 300
+    reads = []
+    state = {"busy": False, "last": 0, "turn": 0, "met": 0}
+
+    def request(flow):
+        def action(c):
+            dut.table_valid_i.value = 1
+            dut.table_id_i.value = TABLE_FLOW
+            dut.table_write_i.value = 0
+            dut.table_index_i.value = flow.index
+            bench.checks[c].append(watch(flow, None))
+
+        return action
+
+    def watch(flow, performed):
+        def check(c):
+            if form.u_table.read_go_o.value:
+                if form.u_flow.write_i.value and form.u_flow.write_addr_i.value.to_unsigned() == flow.index:
+                    state["met"] += 1
+                bench.checks[c + 1].append(watch(flow, c))
+                return
+            if not dut.table_done_o.value:
+                bench.checks[c + 1].append(watch(flow, performed))
+                return
+            data = dut.table_data_o.value.to_unsigned()
+            words = [(data >> (32 * position)) & MASK32 for position in range(6)]
+            formed = sum(1 for chosen, index, _, _ in bench.model.choices
+                         if index == flow.index and chosen + 2 <= performed)
+            want = flow.words() + [(flow.initial_seq + 1 + formed) & MASK32, 1]
+            assert words == want, f"cycle {c}: read of flow {flow.index} in {performed}: {words}, expected {want}"
+            reads.append(performed)
+            state["busy"] = False
+
+        return check
+
+    # the flow chosen in this cycle, else the next in turn after a quiet stretch
+    def issue(c):
+        if len(reads) + state["busy"] < total:
+            bench.checks[c + 1].append(issue)
+        if state["busy"] or len(reads) >= total:
+            return
+        chosen = [index for cycle, index, _, _ in bench.model.choices[-1:] if cycle == c]
+        if chosen or c - state["last"] >= 11:
+            if chosen:
+                flow = by_index[chosen[0]]
+            else:
+                flow = flows[state["turn"] % len(flows)]
+                state["turn"] += 1
+            bench.actions[c + 1].append(request(flow))
+            state["busy"] = True
+            state["last"] = c
+
+    bench.checks[60].append(issue)
+    await bench.run(2500)
+    assert len(reads) == total, len(reads)
+    assert state["met"] >= 50, state["met"]
+    dut._log.info("%d reads, %d with a write-back of their flow, checked %d choices", len(reads), state["met"],
+                  bench.checked)
+
+
+@cocotb.test()
+async def test_ramp_apply_changes_step(dut):
+    """An apply that turns a rising ramp into a falling one steps the next gap with the new STEP and B.
+
+    The flow ramps from 20 by 2 to 40 and has formed seven cells, the last in run cycle 219 with
+    gap 32. The apply in 228 makes the profile a ramp with A 25, B 10 and STEP -3, and the cell
+    formed in 249 takes 32 - 3 = 29. The ramp then falls to B and stays there.
+    """
+    bench = await setup(dut, {0: Profile(RAMP, 64, 20 * ONE, 40 * ONE, 2 * ONE)})
+    await bench.set_flow(Flow(5, channel=3, offset=100))
+    await bench.start(full_credit())
+    bench.actions[150].append(bench.profile_live(0, Profile(RAMP, 64, 25 * ONE, 10 * ONE, (-3 * ONE) & GAP_MAX)))
+    bench.actions[228].append(bench.apply_live())
+    await bench.run(700)
+    chosen = [(c, due) for c, index, due, _ in bench.model.choices if index == 5]
+    assert chosen[6] == (248, 250), chosen[:8]
+    gaps = [b - a for (_, a), (_, b) in zip(chosen, chosen[1:])][:16]
+    assert gaps == [20, 22, 24, 26, 28, 30, 32, 29, 26, 23, 20, 17, 14, 11, 10, 10], gaps
+    dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_ramp_applies_between_cells(dut):
+    """Ramps whose STEP and B change through one or several applies between two of their cells.
+
+    Eight flows share a rising ramp and are formed three cycles apart, so each apply falls on a
+    different cycle of each flow's formation. The applies give the ramp a negative STEP and a low
+    B, then two applies four cycles apart a steeper rise and a high B, then a B below the current
+    gaps with a small rise, a STEP of -2^39 and a STEP near 2^39 that pass 0 and 2^40, and a
+    constant profile and back, which starts the ramp again from its A.
+    """
+    rising = Profile(RAMP, 64, 30 * ONE, 60 * ONE, 3 * ONE // 2)
+    bench = await setup(dut, {0: rising})
+    for index in range(8):
+        await bench.set_flow(Flow(index, channel=index, offset=100 + 3 * index))
+    await bench.start(full_credit())
+    changes = [
+        (280, 300, Profile(RAMP, 64, 25 * ONE, 12 * ONE, (-5 * ONE // 2) & GAP_MAX)),
+        (480, 500, Profile(RAMP, 64, 70 * ONE, 90 * ONE, 7 * ONE + 3)),
+        (501, 504, Profile(RAMP, 64, 9 * ONE, 100 * ONE + ONE // 3, 11 * ONE)),
+        (780, 800, Profile(RAMP, 64, 20 * ONE, 35 * ONE, ONE // 4)),
+        (980, 1000, Profile(RAMP, 64, 20 * ONE, 16 * ONE, (-(1 << 39)) & GAP_MAX)),
+        (1180, 1200, Profile(RAMP, 64, 20 * ONE, 50 * ONE, (1 << 39) - 1)),
+        (1380, 1400, Profile(CONSTANT, 64, 23 * ONE)),
+        (1480, 1500, rising),
+    ]
+    for written, applied, profile in changes:
+        bench.actions[written].append(bench.profile_live(0, profile))
+        bench.actions[applied].append(bench.apply_live())
+    await bench.run(2000)
+    for index in range(8):
+        chosen = [due for _, flow, due, _ in bench.model.choices if flow == index]
+        assert len(chosen) >= 30, (index, len(chosen))
     dut._log.info("checked %d choices", bench.checked)
