@@ -73,6 +73,7 @@ module jtg_sched_form
   logic flow_write;
   logic [FlowBits-1:0] flow_write_addr;
   flow_word_t flow_write_data;
+  flow_word_t table_read_word;
   ideal_word_t ideal_read_data;
   logic ideal_write;
   logic [FlowBits-1:0] ideal_write_addr;
@@ -181,7 +182,7 @@ module jtg_sched_form
       .start_slot_flow_o(start_slot_flow),
       .start_enabled_o  (start_enabled),
       .read_taken_i     (f0_read || start_read),
-      .read_data_i      (flow_read_data),
+      .read_data_i      (table_read_word),
       .f1_valid_i       (f1_valid_q),
       .f1_flow_i        (f1_flow_q),
       .f2_valid_i       (f2_valid_q),
@@ -243,12 +244,19 @@ module jtg_sched_form
 
   assign flow_read_addr = read_flow;
 
+  // A table read can meet only the write-back of F2. Its collision flag is kept apart from the
+  // formation's, so the table data select adds no load to that forward.
+  logic table_collided_q;
+
   always_ff @(posedge clk_i) begin
     flow_collided_q       <= flow_write && flow_collided;
     flow_collided_data_q  <= flow_write_data;
     ideal_collided_q      <= ideal_write && ideal_collided;
     ideal_collided_data_q <= ideal_write_data;
+    table_collided_q      <= flow_write && flow_write_addr == table_flow;
   end
+
+  assign table_read_word = table_collided_q ? flow_collided_data_q : flow_read_data;
 
   always_comb begin
     if (table_write_go && table_flow == start_slot_flow) start_word = table_word;
@@ -438,7 +446,7 @@ module jtg_sched_form
   // gap, delta and profile state of the cell formed now
   logic [31:0] f1_xorshift;
   logic [15:0] f1_next_position;
-  gap_sum_t f1_ramp_sum;
+  gap_t f1_ramp;
   gap_t f1_gap;
   delta_t f1_delta;
 
@@ -452,7 +460,7 @@ module jtg_sched_form
       .spread_i  (f1_spread_q),
       .gap_o     (f1_gap),
       .delta_o   (f1_delta),
-      .ramp_sum_o(f1_ramp_sum),
+      .ramp_o    (f1_ramp),
       .xorshift_o(f1_xorshift),
       .position_o(f1_next_position)
   );
@@ -490,7 +498,7 @@ module jtg_sched_form
     f1_channel_hot    = f1_start_channel_q ? NumChannels'(1) << f1_setup.channel : f1_channel_hot_q;
   end
 
-  // F2: placement, ramp clamp, ideal times and the write-back
+  // F2: placement, ideal times and the write-back
   localparam int unsigned SuccessorCopies = 4;
   localparam int unsigned UpperBits = IdealBits - GapBits;
   localparam int unsigned UpperPart = UpperBits / SuccessorCopies;
@@ -505,9 +513,6 @@ module jtg_sched_form
   gap_t f2_gap_q;
   gap_t [SuccessorCopies-1:1] f2_copy_ideal_q;
   gap_t [SuccessorCopies-1:1] f2_copy_gap_q;
-  gap_sum_t f2_ramp_sum_q;
-  gap_t f2_ramp_limit_q;
-  logic f2_ramp_falling_q;
   logic f2_kill_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -529,14 +534,11 @@ module jtg_sched_form
     f2_flow_word_q.state.ramp_restart   <= profile_i.kind != ProfileRamp;
     f2_flow_word_q.state.next_seq       <= f1_next_seq;
     f2_flow_word_q.state.burst_position <= f1_next_position;
-    f2_flow_word_q.state.ramp_gap       <= '0;
+    f2_flow_word_q.state.ramp_gap       <= f1_ramp;
     f2_flow_word_q.state.xorshift       <= f1_xorshift;
     f2_ideal_q                          <= f1_ideal;
     f2_ideal_upper_q                    <= f1_ideal[IdealBits-1:GapBits] + 1'b1;
     f2_gap_q                            <= f1_gap;
-    f2_ramp_sum_q                       <= f1_ramp_sum;
-    f2_ramp_limit_q                     <= profile_i.gap_b;
-    f2_ramp_falling_q                   <= profile_i.step[GapBits-1];
     f2_kill_q                           <= table_write_go && table_flow == f1_flow_q;
     f2_fields_q                         <= f1_fields;
     for (int copy = 1; copy < SuccessorCopies; copy++) begin
@@ -570,19 +572,6 @@ module jtg_sched_form
   assign place_channel_hot_o = f2_channel_hot_q;
   assign place_due_o         = f2_due_q;
 
-  // the top bit of the sum is a carry for a rising ramp and a borrow for a falling one
-  gap_t f2_ramp;
-  logic f2_ramp_limited;
-
-  always_comb begin
-    if (!f2_ramp_falling_q) begin
-      f2_ramp_limited = f2_ramp_sum_q[GapBits] || f2_ramp_sum_q[GapBits-1:0] > f2_ramp_limit_q;
-    end else begin
-      f2_ramp_limited = f2_ramp_sum_q[GapBits] || f2_ramp_sum_q[GapBits-1:0] < f2_ramp_limit_q;
-    end
-    f2_ramp = f2_ramp_limited ? f2_ramp_limit_q : f2_ramp_sum_q[GapBits-1:0];
-  end
-
   // A flow write to the flow in F2 goes first and drops its write-back, because that cell was
   // formed from the old entry and is stale. The fields array still takes its delta, beats and
   // paced bit, and the write's half and channel.
@@ -591,7 +580,6 @@ module jtg_sched_form
 
   always_comb begin
     flow_write_data = f2_flow_word_q;
-    flow_write_data.state.ramp_gap = f2_ramp;
     flow_write = 1'b0;
     flow_write_addr = f2_flow_q;
     if (sweep_i) begin
@@ -653,6 +641,8 @@ module jtg_sched_form
   assign ideal_write_data.successor = {f2_successor_upper, f2_successor_low};
 
   `JTG_ASSERT(StartReadsAlone, start_read |-> !f0_read)
+  `JTG_ASSERT(TableReadMeetsWriteBack,
+              table_read_go && flow_write && flow_write_addr == table_flow |-> f2_write_back)
   `JTG_ASSERT(NoWriteBackInF1, f1_valid_q && f2_valid_q |-> f1_flow_q != f2_flow_q)
   `JTG_ASSERT(CommitNotInF1, choose_i && f1_valid_q |-> f1_flow_q != choose_flow_i)
   `JTG_ASSERT(FormingChannelHot, f1_valid_q |-> f1_channel_hot_q == NumChannels'(1) << f1_channel_q)

@@ -13,7 +13,7 @@ module jtg_sched_gap
     input  logic        [GapIntBits-1:0] spread_i,
     output gap_t                         gap_o,
     output delta_t                       delta_o,
-    output gap_sum_t                     ramp_sum_o,
+    output gap_t                         ramp_o,
     output logic        [          31:0] xorshift_o,
     output logic        [          15:0] position_o
 );
@@ -22,6 +22,7 @@ module jtg_sched_gap
   localparam int unsigned PositionBits = 16;
 
   typedef logic [ProductBits-1:0] product_t;
+  typedef logic [GapSumBits:0] compare_t;
 
   typedef struct packed {
     gap_sum_t sum;
@@ -43,6 +44,16 @@ module jtg_sched_gap
     compress_product.carry = ((x & y) | (x & z) | (y & z)) << 1;
   endfunction
 
+  typedef struct packed {
+    compare_t sum;
+    compare_t carry;
+  } compare_pair_t;
+
+  function automatic compare_pair_t compress_compare(compare_t x, compare_t y, compare_t z);
+    compress_compare.sum   = x ^ y ^ z;
+    compress_compare.carry = ((x & y) | (x & z) | (y & z)) << 1;
+  endfunction
+
   // profile state
   logic [31:0] xorshift;
   logic [PositionBits-1:0] position;
@@ -51,13 +62,10 @@ module jtg_sched_gap
   logic [PositionBits:0] burst_difference;
   logic burst_reached;
   logic first_gap;
-  gap_t ramp;
-  logic unused_ramp_carry;
 
   assign xorshift = restart_i ? seed_state(seed_i) : state_i.xorshift;
   assign xorshift_o = (profile_i.kind == ProfileRandom) ? xorshift_step(xorshift) : xorshift;
   assign position = restart_i ? '0 : state_i.burst_position;
-  assign ramp = (restart_i || state_i.ramp_restart) ? profile_i.gap_a : state_i.ramp_gap;
 
   jtg_prefix_adder #(
       .WIDTH(PositionBits)
@@ -89,16 +97,6 @@ module jtg_sched_gap
       position_o = first_gap ? position_next : '0;
     end
   end
-
-  jtg_prefix_adder #(
-      .WIDTH(GapSumBits)
-  ) u_ramp_sum (
-      .a_i    ({1'b0, ramp}),
-      .b_i    ({profile_i.step[GapBits-1], profile_i.step}),
-      .carry_i(1'b0),
-      .sum_o  (ramp_sum_o),
-      .carry_o(unused_ramp_carry)
-  );
 
   // The 16 rows of the product of the registered half and spread reduce to two in six levels
   // of carry-save adders, and the profile's gap joins them last, because it arrives late.
@@ -155,7 +153,7 @@ module jtg_sched_gap
   );
 
   // deltas of the plain gaps, each summed on its own
-  localparam int unsigned PlainGaps = 4;
+  localparam int unsigned PlainGaps = 3;
 
   gap_t plain_gap[PlainGaps];
   gap_t plain_sum[PlainGaps];
@@ -165,8 +163,7 @@ module jtg_sched_gap
 
   assign plain_gap[0] = profile_i.gap_a;
   assign plain_gap[1] = profile_i.gap_b;
-  assign plain_gap[2] = ramp;
-  assign plain_gap[3] = '1;
+  assign plain_gap[2] = '1;
 
   for (genvar g = 0; g < PlainGaps; g++) begin : g_plain
     jtg_prefix_adder #(
@@ -182,6 +179,82 @@ module jtg_sched_gap
     assign plain_delta[g] = {plain_carry[g], plain_sum[g][GapBits-1:FracBits]};
     assign unused_plain_low[g] = plain_sum[g][FracBits-1:0];
   end
+
+  // The ramp steps the gap of the flow's last cell with the STEP and B read now. G + STEP, its
+  // delta and the clamp compare are summed side by side, and the compare picks B or the sum.
+  logic ramp_restart;
+  logic ramp_falling;
+  gap_sum_t ramp_step;
+  gap_sum_t ramp_sum;
+  logic unused_ramp_carry;
+  gap_pair_t ramp_delta_pair;
+  gap_sum_t ramp_delta_sum;
+  logic unused_ramp_delta_carry;
+  compare_pair_t ramp_compare_pair;
+  compare_t ramp_compare;
+  logic unused_ramp_compare_carry;
+  logic ramp_limited;
+  gap_t ramp;
+  delta_t ramp_delta;
+
+  assign ramp_restart = restart_i || state_i.ramp_restart;
+  assign ramp_falling = profile_i.step[GapBits-1];
+  assign ramp_step = {ramp_falling, profile_i.step};
+
+  jtg_prefix_adder #(
+      .WIDTH(GapSumBits)
+  ) u_ramp_sum (
+      .a_i    ({1'b0, state_i.ramp_gap}),
+      .b_i    (ramp_step),
+      .carry_i(1'b0),
+      .sum_o  (ramp_sum),
+      .carry_o(unused_ramp_carry)
+  );
+
+  assign ramp_delta_pair = compress_gap({1'b0, state_i.ramp_gap}, ramp_step,
+                                        gap_sum_t'(fraction_less));
+
+  jtg_prefix_adder #(
+      .WIDTH(GapSumBits)
+  ) u_ramp_delta (
+      .a_i    (ramp_delta_pair.sum),
+      .b_i    (ramp_delta_pair.carry),
+      .carry_i(1'b0),
+      .sum_o  (ramp_delta_sum),
+      .carry_o(unused_ramp_delta_carry)
+  );
+
+  // G + STEP - B - 1 for a rising ramp and G + STEP - B for a falling one, in two more bits than
+  // the gap so that a carry past 2^40 or a borrow below 0 keeps its sign
+  assign ramp_compare_pair = compress_compare({2'b00, state_i.ramp_gap}, {ramp_falling, ramp_step},
+                                              {2'b11, ~profile_i.gap_b});
+
+  jtg_prefix_adder #(
+      .WIDTH(GapSumBits + 1)
+  ) u_ramp_compare (
+      .a_i    (ramp_compare_pair.sum),
+      .b_i    (ramp_compare_pair.carry),
+      .carry_i(ramp_falling),
+      .sum_o  (ramp_compare),
+      .carry_o(unused_ramp_compare_carry)
+  );
+
+  assign ramp_limited = ramp_compare[GapSumBits] ~^ ramp_falling;
+
+  always_comb begin
+    if (ramp_restart) begin
+      ramp       = profile_i.gap_a;
+      ramp_delta = plain_delta[0];
+    end else if (ramp_limited) begin
+      ramp       = profile_i.gap_b;
+      ramp_delta = plain_delta[1];
+    end else begin
+      ramp       = ramp_sum[GapBits-1:0];
+      ramp_delta = ramp_delta_sum[GapSumBits-1:FracBits];
+    end
+  end
+
+  assign ramp_o = ramp;
 
   // random gap A + P << 8 and its delta, the fraction added to the product ahead of A
   gap_pair_t random_pair;
@@ -228,11 +301,11 @@ module jtg_sched_gap
       end
       ProfileRamp: begin
         gap_o   = ramp;
-        delta_o = plain_delta[2];
+        delta_o = ramp_delta;
       end
       ProfileRandom: begin
         gap_o   = random[GapBits] ? '1 : random[GapBits-1:0];
-        delta_o = random[GapBits] ? plain_delta[3] : random_delta_sum[GapSumBits-1:FracBits];
+        delta_o = random[GapBits] ? plain_delta[2] : random_delta_sum[GapSumBits-1:FracBits];
       end
       default: begin
         gap_o   = profile_i.gap_a;
@@ -249,6 +322,11 @@ module jtg_sched_gap
     state_i.next_seq,
     burst_difference,
     unused_ramp_carry,
+    ramp_sum[GapBits],
+    unused_ramp_delta_carry,
+    ramp_delta_sum[FracBits-1:0],
+    unused_ramp_compare_carry,
+    ramp_compare[GapSumBits-1:0],
     unused_fraction_carry,
     unused_plain_low,
     unused_random_carry,
