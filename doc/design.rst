@@ -687,19 +687,25 @@ register), so each quarter of the upper bits takes it from an adder of its own,
 fed by register copies of the low 40 bits of ``I`` and of ``G``.
 
 The ramp state in the flow word is the gap ``G_k`` of the flow's last ramp
-cell, and F1 steps it with the ``STEP`` and ``B`` of the record it reads. Both candidates
-of the clamp are carried to the end of F1 in parallel. ``G_k + STEP`` is one
-prefix sum, its delta is a carry-save level of ``G_k``, ``STEP`` and ``d``
-followed by a prefix sum, and ``B`` has its plain delta. The clamp compare is
-the sign of ``G_k + STEP + ~B + s`` in 42 bits, a carry-save level and a prefix
-carry, where ``s`` is the sign of ``STEP``. The sign is set for a rising ramp
-when ``G_k + STEP <= B`` and for a falling one when ``G_k + STEP < B``, so its
-XNOR with ``s`` picks ``B`` for the gap and the delta. A restart (``A``) is
-picked last, by a select formed from registers and the flow word's restart
-bit. These paths have one carry-save level and one prefix network after the
+cell, and F1 steps it with the ``STEP`` and ``B`` of the record it reads. Both
+candidates of the clamp are carried to the end of F1 in parallel.
+``G_k + STEP`` is one prefix sum, its delta is a carry-save level of ``G_k``,
+``STEP`` and ``d`` followed by a prefix sum, and ``B`` has its plain delta. The
+clamp compare is the sign of ``G_k + STEP + ~B + s`` in 42 bits, a carry-save
+level and a prefix carry, where ``s`` is the sign of ``STEP``. The sign is set
+for a rising ramp when ``G_k + STEP <= B`` and for a falling one when
+``G_k + STEP < B``, so its XNOR with ``s`` picks ``B`` for the gap and the
+delta. These paths have one carry-save level and one prefix network after the
 flow word and the record, as the random gap's have after the record, and the
 stepped delta has one carry-save level fewer than the random delta after the
 fraction. F2 writes the gap back as it was used.
+
+A restart (``A``) is picked last, by a select formed from registers and the
+flow word's restart bit. F2 sets that bit when the cell was formed under
+another kind, so whether a ramp starts over depends on the kind of the flow's
+previous cell and not on the applies since then. A replacement, a start cell
+and an enable's first cell restart as well, and each takes ``A`` as its own
+gap, so the next cell follows it by ``A``.
 
 .. list-table:: Forwards of the formation
    :header-rows: 1
