@@ -365,9 +365,11 @@ the profile table active in that cycle and the flow's profile state.
      - none: ``I_{k+1} = P_k + B_k``, where ``P_k`` is the planned first-beat cycle
        of cell ``k``
 
-The profile state (burst position, ramp gap, xorshift state) starts from the seed
-and ``A`` when the flow is placed at run start and when its entry is written, and
-is kept otherwise, also while an apply gives the flow a profile of another kind.
+The profile state (burst position, ramp gap, xorshift state) starts over when the
+flow is placed at run start and when its entry is written, and is kept otherwise,
+also while an apply gives the flow a profile of another kind. Starting over sets
+the burst position to 0 and the xorshift state to the seed, and the next ramp
+cell formed takes the ``A`` of the profile table active when it is formed.
 A flow that returns to bursts therefore carries on from its burst position. The
 xorshift state is advanced before it is used, so the first cell's gap uses the
 seed advanced once. A ramp also starts over when the flow's previous cell was

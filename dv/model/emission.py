@@ -160,7 +160,6 @@ class FlowState:
     next_seq: int = 0
     burst_position: int = 0
     ramp_gap: int = 0
-    ramp_fresh: bool = True
     ramp_restart: bool = False
     random_state: int = 1
     generation: int = 0
@@ -169,11 +168,9 @@ class FlowState:
     in_scheduler: bool = False
     slip: SlipStats = field(default_factory=SlipStats)
 
-    def restart_profile(self, profile: Profile) -> None:
+    def restart_profile(self) -> None:
         self.burst_position = 0
-        self.ramp_gap = profile.a & GAP_MAX
-        self.ramp_fresh = True
-        self.ramp_restart = False
+        self.ramp_restart = True
         self.random_state = self.config.seed & MASK32 or 1
 
 
@@ -189,20 +186,17 @@ def next_gap(state: FlowState, profile: Profile) -> int:
         state.burst_position = state.burst_position + 1 if first else 0
         return gap & GAP_MAX
     if kind == KIND_RAMP:
-        # the ramp gap holds the last gap, stepped and clamped by the table of this formation
+        # the last gap is stepped with the STEP and B of the table active now
         if state.ramp_restart:
             gap = profile.a & GAP_MAX
-        elif state.ramp_fresh:
-            gap = state.ramp_gap
         else:
             step = signed40(profile.step)
             limit = profile.b & GAP_MAX
             gap = state.ramp_gap + step
             gap = min(gap, limit) if step >= 0 else max(gap, limit)
         state.ramp_restart = False
-        state.ramp_fresh = False
-        state.ramp_gap = gap & GAP_MAX
-        return gap & GAP_MAX
+        state.ramp_gap = gap
+        return gap
     if kind == KIND_RANDOM:
         state.random_state = xorshift32(state.random_state)
         spread = ((state.random_state >> 16) * ((profile.b >> 24) & 0xFFFF)) << 8
@@ -312,7 +306,7 @@ class Emitter:
         state.next_seq = config.initial_seq & MASK32
         state.slip = SlipStats()
         state.generation += 1
-        state.restart_profile(self.active[config.profile & 63])
+        state.restart_profile()
 
     def write_profile(self, index: int, profile: Profile, cycle: int = None) -> None:
         """A shadow entry write, at once or in the step of cycle when one is given."""
@@ -610,7 +604,7 @@ class Emitter:
         state = self.flows[flow]
         if state.config.enable:
             state.generation += 1
-            state.restart_profile(self.active[state.config.profile & 63])
+            state.restart_profile()
             run_cycle = cycle - self.n0
             cell = self._form(flow, (state.config.start_offset & 0x3FFFF) << FRAC_BITS, run_cycle + 1)
             self._place(cell, run_cycle + PLACEMENT_DELAY, wheel=True)
