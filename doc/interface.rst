@@ -417,9 +417,9 @@ which every beat of the previous cell on the port has been accepted before ``s``
 Each further beat is presented in the cycle after the previous beat is accepted.
 The planned first-beat cycle ``P_k`` of a credit-paced cell is ``s`` computed as if
 ``tready`` were high from cycle ``c_k`` on. The slip of a cell is its first-beat accept
-cycle minus its due cycle. With credit, ``tready`` high and cells whose ideal
-intervals on the port do not overlap, every slip is zero and the first beat is
-accepted less than one cycle after its ideal time.
+cycle minus its due cycle. With credit, ``tready`` high, no cell dropped without
+credit and cells whose ideal intervals on the port do not overlap, every slip is
+zero and the first beat is accepted less than one cycle after its ideal time.
 
 Each flow counts its cells with a nonzero slip, the sum of its slips and its largest
 slip (32 bits each, saturating), read through the slip table.
