@@ -704,7 +704,8 @@ receive port counter exactly as they are once every cell whose arrival cycle is
 before ``p`` has been counted and no later one. The rule is the same for the
 counters at the arrival port, header and framing errors included, and for those
 at the bank. The transmit cell and byte counters hold the cells whose first beat
-was accepted before ``p``. ``SNAP_BUSY`` is set from ``p`` until the copy is
+was accepted before ``p``, and ``TX_DROPPED`` and ``CREDIT_OVERFLOW`` the drops and
+overflows of the cycles before ``p``. ``SNAP_BUSY`` is set from ``p`` until the copy is
 complete, at least 64 and at most 4,096 cycles later, and ``ERR.SNAP_DONE`` is
 then set.
 
