@@ -644,3 +644,107 @@ built, and R1 and R4 name the unit tests that run it.
      - The specification now limits snapshot exactness to traffic within the
        misdelivery limit, and the model says the same.
      - Specification only
+
+Receive order, stale drops, ramp formation and coarse migration
+----------------------------------------------------------------
+
+Four changes were written into the design manual and reviewed from their
+descriptions alone before their RTL: the arrival cycle of a received cell taken
+from its last beat with a snapshot that is refused without showing busy, stale
+cells dropped without credit together with a run stop that waits for the
+builders, the ramp stepped at formation with a forwarded transmit flow table
+read, and a coarse migration that appends cannot hold open. Rows V1 to V10 are
+the faults the review showed. The fix is what the design and the
+specification now do.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - V1
+     - A reset after three beats of a 256-byte cell, with the fabric sending
+       the other five beats after the reset, leaves their framing unstated.
+     - low
+     - The receiver takes the first beat it accepts after a reset as the first
+       beat of a cell, so the rest of the cell is framed as a cell of its own.
+       The specification says so.
+     - ``test_reset_inside_cell`` (unit ``test_builder_verifier``)
+   * - V2
+     - A snapshot that fires during the initialization sweep after reset could
+       copy rows the sweep has not zeroed.
+     - low
+     - The copy is held until the initialization ends, so such a snapshot holds
+       every counter's initial value. The design manual says so.
+     - ``test_snapshot_during_init`` (unit ``test_stats``)
+   * - V3
+     - A clear meeting a cell whose port event lags its arrival is not given a
+       boundary in arrival terms.
+     - low
+     - None. A clear acts in counting order, as the specification states, and
+       the change does not touch it.
+     - Description only
+   * - V4
+     - Sixty-four stale cells on a channel without credit, each winning the
+       choice by its older due cycle, hold off a flow with credit at line rate
+       on another channel for about 120 cycles.
+     - high
+     - A stale cell on a channel without credit competes only in a cycle in
+       which no channel with credit offers. The one-cycle delay that a drop can
+       still cause is listed in the known issues.
+     - ``test_stale_drops_yield``, ``test_stale_drop_order`` (unit
+       ``test_sched``), ``MoveOffAStarvedChannel`` (``test_top_cov_flow_write``)
+   * - V5
+     - A second write to a flow in the cycle in which its stale cell is
+       dropped leaves the stale bit's set and clear without an order, and the
+       fresh replacement could be dropped again.
+     - low
+     - The drop's clear wins, because the replacement is formed from the entry
+       written in that cycle. Both documents state it.
+     - ``test_stale_rewritten_at_drop`` (unit ``test_sched``)
+   * - V6
+     - A start programmed a few tens of cycles after a stop is ignored while
+       the run still finishes its cells, and the length of the finish was not
+       bounded.
+     - medium
+     - The start rule stays (ignored while the run is active or flushing). The
+       design manual bounds the finish with ``tready`` high, and software arms
+       a start after ``STATUS`` shows ``RUNNING`` clear.
+     - ``StopWhileAFirstBeatWaits`` (``test_top_sched_hazards``),
+       ``test_stop_waits_for_port`` (unit ``test_sched``)
+   * - V7
+     - A single flow at a gap of two cycles would be committed only every
+       third cycle.
+     - high
+     - None needed. Commits of one flow stay two cycles apart through the
+       forward of the write-back to the next formation. The description was
+       reworded.
+     - ``test_top_back_to_back``
+   * - V8
+     - A replacement after a drop never takes the ramp's ``A`` as a gap.
+     - medium
+     - A replacement keeps the dropped cell's ideal time and takes ``A`` as its
+       own gap, so the next cell follows it by ``A``. The design manual states
+       the gap after every kind of restart.
+     - ``test_ramp_applies_between_cells`` (unit ``test_sched``)
+   * - V9
+     - A ramp changed to another kind and back by two applies between two
+       formations is not started over.
+     - medium
+     - The specification ties a restart to the kind of the flow's previous
+       cell, so applies in between are not seen. The design manual says so.
+     - ``test_ramp_applies_between_cells`` (unit ``test_sched``),
+       ``RampChangedByApply`` (``test_top_profile_state``)
+   * - V10
+     - A fine write of the walk in the placement cycle of a direct append to
+       the same slot and channel is missed, so the walked flow is lost from the
+       slot's list.
+     - high
+     - The direct append's live bit also takes the placement-cycle compare
+       against the walk's write (``place_chain_q``), and an assertion checks
+       that a migration write never takes a slot whose list is live.
+     - ``test_direct_appends_behind_walk`` (unit ``test_sched``)
