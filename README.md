@@ -73,10 +73,10 @@ issues).
 | Per-flow slip statistics | `test_sched`, top-level tests (slip table against the model) |
 | Credits: counters, sideband, overflow, starvation, quiesce and resynchronize | `test_credit`, `test_top_credits`, `test_top_credit_recovery`, `test_top_starvation`, `test_top_profiles` |
 | Time base: 32.32 increment, step adjust with epochs, corrections, programmed-time events | `test_timebase`, `test_control`, `test_top_latency`, `test_top_time_steps` |
-| Receive verifier: framing, header, CRC, bit errors, latency with epoch correction | `test_builder_verifier`, `test_top_classes`, `test_top_rx_classes` |
-| Sequence checker: window of 32, 64 or 128, arrival-order merge with the misdelivery slow path | `test_checker`, `test_top_rx_corners`, `test_top_rx_misdelivery`, `test_top_rx_beyond_limit` |
-| Statistics: per-flow counters, latency histogram, port counters, snapshot at a programmed time | `test_stats`, `test_top_snapshot`, `test_top_rx_snapshot` |
-| Register file and indirect tables | `test_control`, `test_top_registers`, `test_top_register_pairs`, `test_top_table_paths` |
+| Receive verifier: framing by `tlast` with any idle cycles between beats, header, CRC, bit errors, latency with epoch correction | `test_builder_verifier`, `test_top_classes`, `test_top_rx_classes`, `test_top_rx_corners` |
+| Sequence checker: window of 32, 64 or 128, merge in order of last beats with the misdelivery slow path | `test_checker`, `test_top_rx_corners`, `test_top_rx_misdelivery`, `test_top_rx_beyond_limit` |
+| Statistics: per-flow counters, latency histogram, port counters, snapshot at a programmed time | `test_stats`, `test_top_snapshot`, `test_top_rx_snapshot`, `test_top_clear_snapshot`, `test_top_rx_corners` |
+| Register file and indirect tables, transmit flow writes during a run, stale cells dropped without credit | `test_control`, `test_sched`, `test_top_registers`, `test_top_register_pairs`, `test_top_table_paths`, `test_top_cov_flow_write`, `test_top_sched_hazards` |
 | Sticky errors, error mask and `irq_o` | `test_control`, `test_top_errors`, `test_top_rx_late_merge` |
 | Reset in mid-traffic and during the initialization sweep, first cycle of every port after reset and after the sweep | `test_top_reset` |
 
