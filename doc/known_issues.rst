@@ -155,7 +155,8 @@ Verification
    * - Verilator in CI runs one top-level test with eight ports and none with
        512 flows on two or four ports
      - CI gives Verilator the first parameter set of each module, and only
-       ``test_top_rx_overload`` starts with eight ports and 512 flows. The
+       ``test_top_rx_overload`` and ``test_top_wheel_migration`` start with
+       eight ports and 512 flows. The
        simulator runs every set, among them the eight-port sets of
        ``test_top_rx_misdelivery`` and ``test_top_rx_snapshot`` and the
        512-flow set of ``test_top_reset``.
@@ -190,6 +191,14 @@ Verification
        ``test_top_rx_late_merge`` (798 s, with its eight-port build). The
        Verilator run of ``test_sched_long`` takes three times the simulator's
        time for reasons not yet found.
+   * - The unit tests of a migration held open by placements need 512 flows
+     - ``test_migration_appends_at_line_rate``, ``test_migration_third_round``
+       and ``test_migration_long_list`` of ``test_sched`` find a migration that
+       placements hold open only with 512 flows a port, because fewer flows
+       cannot keep a coarse list long enough. Their 512-flow set is one of the
+       long sets that CI leaves out (``make test-long``). In CI the case is
+       covered at the top level by ``test_top_wheel_migration`` on the default
+       configuration.
    * - No wait bound of one cell is proved
      - The emission rule lets every cell due no later than a waiting one go
        first, and a gap below one cycle gives a flow many such cells in a row,
