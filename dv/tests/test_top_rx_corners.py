@@ -24,6 +24,22 @@ COUNT_LAG = 200
 HALF = 1 << 31
 
 
+async def check_scripted(test):
+    """Schedule, model, flow tables, port counters, histograms and errors of a scripted run."""
+    env = test.env
+    board = test.scoreboard
+    test.injector.check_schedule(board)
+    peaks = misdelivery_peaks(test.bench.arrivals(), env.num_ports, env.flows_per_port)
+    board.expect(max(peaks) <= MISDELIVERY_LIMIT, f"stimulus breaks the misdelivery limit: {peaks}")
+    test.script.check_model(env.analyzer, board)
+    await check_receive_flows(test, sorted(test.sent), test.sent)
+    values = await read_port_counters(test.regs, env.num_ports)
+    check_port_counters(board, values, env.analyzer)
+    check_every_cell_classified(board, values)
+    await test.check_histograms()
+    await check_errors(test)
+
+
 class Script:
     """Injected cells with the class the specification gives each of them."""
 
@@ -201,18 +217,7 @@ class SequenceCorners(JtgTest):
         return t + 6
 
     async def check_everything(self):
-        env = self.env
-        board = self.scoreboard
-        self.injector.check_schedule(board)
-        peaks = misdelivery_peaks(self.bench.arrivals(), env.num_ports, env.flows_per_port)
-        board.expect(max(peaks) <= MISDELIVERY_LIMIT, f"stimulus breaks the misdelivery limit: {peaks}")
-        self.script.check_model(env.analyzer, board)
-        await check_receive_flows(self, sorted(self.sent), self.sent)
-        values = await read_port_counters(self.regs, env.num_ports)
-        check_port_counters(board, values, env.analyzer)
-        check_every_cell_classified(board, values)
-        await self.check_histograms()
-        await check_errors(self)
+        await check_scripted(self)
 
 
 @pyuvm.test()
@@ -379,18 +384,7 @@ class SpreadCells(JtgTest):
         self.script = Script(self.injector, random.Random(self.SEED))
 
     async def check_live(self):
-        env = self.env
-        board = self.scoreboard
-        self.injector.check_schedule(board)
-        peaks = misdelivery_peaks(self.bench.arrivals(), env.num_ports, env.flows_per_port)
-        board.expect(max(peaks) <= MISDELIVERY_LIMIT, f"stimulus breaks the misdelivery limit: {peaks}")
-        self.script.check_model(env.analyzer, board)
-        await check_receive_flows(self, sorted(self.sent), self.sent)
-        values = await read_port_counters(self.regs, env.num_ports)
-        check_port_counters(board, values, env.analyzer)
-        check_every_cell_classified(board, values)
-        await self.check_histograms()
-        await check_errors(self)
+        await check_scripted(self)
 
 
 @pyuvm.test()
