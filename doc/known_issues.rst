@@ -179,18 +179,16 @@ Verification
        RTL of 730ccdc) each of its nine tasks took 126 s to 338 s of
        processor time, of the 900 s that ``make formal`` allows each process.
    * - A CI run on two cores may come close to the two hours that CI allows
-     - No CI run on two cores was made on the release RTL. The clean-clone run
-       on f719619 limited to four cores (README, Running) used 13,635 s of
-       processor time in steps that each run alone on fewer than six cores:
-       lint 999 s, the simulator's tests 3,178 s, formal 2,650 s, coverage
-       6,277 s and mutants 512 s. Spread over two cores that is some 6,800 s
-       of the 7,200 s limit, far short of the margin aimed at and not the half
-       hour aimed at. The longest cases are ``test_sched_long``, 1,540 s in
-       the Verilator coverage run and 527 s on the simulator, and the
-       coverage runs of ``test_top_full_ports`` (807 s) and
-       ``test_top_rx_late_merge`` (798 s, with its eight-port build). The
-       Verilator run of ``test_sched_long`` takes three times the simulator's
-       time for reasons not yet found.
+     - No CI run on two cores was made. The clean-clone run on 1a10f89 (the
+       RTL of ca53fbd) on eight cores (README, Running) used 11,319 s of
+       processor time: lint 572 s, the simulator's tests 1,557 s, formal
+       1,864 s, coverage 7,102 s and mutants 224 s. Spread over two cores that
+       is some 5,700 s of the 7,200 s limit, short of the margin aimed at and
+       not the half hour aimed at. Coverage takes most of it, with the
+       Verilator builds of the eight-port design (751 s) and of the
+       four-port design (459 s) in that run. The Verilator run of
+       ``test_sched_long`` takes three times the simulator's time for reasons
+       not yet found.
    * - The unit tests of a migration held open by placements need 512 flows
      - ``test_migration_appends_at_line_rate``, ``test_migration_third_round``
        and ``test_migration_long_list`` of ``test_sched`` find a migration that
