@@ -2060,7 +2060,8 @@ global placement starts, with one input buffer driving every clear, so the
 reset slack before placement means nothing. The design repair after
 placement builds the reset tree anew for slew, capacitance and fanout, and
 the hold repairs after the clock tree and after global routing pad its trunk
-where the early release would come too soon after the clock. The slowest reset tree is
-that of the statistics unit (990 clears), 30 buffers deep on its slowest
-branch, which takes 1.4 ns at the slow corner and still leaves 728.6 ps of
-recovery slack. The widest is the wheel's, with 2,354 clears.
+where the early release would come too soon after the clock. The slowest
+reset tree is that of the statistics unit (990 clears). On the RTL of ca53fbd
+its worst branch is 18 buffers deep, the input buffer and six hold buffers
+among them, takes 0.8 ns at the slow corner and still leaves 1,369.9 ps of
+recovery slack. The widest is the wheel's, with 2,355 clears.

@@ -36,8 +36,8 @@ Timing and area
        of one cycle (design manual, Flow scheduler, Cell store and next
        pointers).
    * - The block is laid out unit by unit
-     - The smallest configuration synthesizes to 559,636 cells on the RTL
-       of 730ccdc (``make netlist-test``), far past the 40,000 cells of one
+     - The smallest configuration synthesizes to 567,904 cells on the RTL
+       of ca53fbd (``make netlist-test``), far past the 40,000 cells of one
        layout, so each unit is laid out alone with the top's port budget at
        its ports. A path through logic on both sides of a unit boundary is
        timed in full only by synthesis of the top (``make synth``).
@@ -59,11 +59,11 @@ Timing and area
        Synthesis of the top times the release with ideal clocks and counts
        the wide reset net as buffered, and it does not time removal at all.
        With each unit's clock as its own layout builds it, the release may
-       reach a unit's pin up to 728.6 ps after the late budget (the
-       statistics unit) and no more than 27.4 ps before the early budget (the
-       formation), both at the slow corner (the README's layout table). The
-       path from the top's ``rst_ni`` port into the synchronizer is
-       asynchronous by design and is not timed anywhere.
+       reach a unit's pin up to 1,369.9 ps after the late budget (the
+       statistics unit) and no more than 32.0 ps before the early budget (the
+       verifier), both at the slow corner (``make pnr`` on ca53fbd, the
+       README's layout table). The path from the top's ``rst_ni`` port into
+       the synchronizer is asynchronous by design and is not timed anywhere.
    * - The queue and the holding set need a hold repair of their own
      - Nearly every output of these units comes straight from a register, and
        at the fast corner each such output needs several hold buffers to meet
@@ -79,10 +79,12 @@ Timing and area
        ``older_o``. A second hold repair after the clock tree without the cap
        (``syn/hold_repair.tcl``, given to these two units alone) took the
        queue from 2,138 to 2,252 cells and the holding set from 2,758 to
-       3,384 cells (316 um2 to 374 um2) before the reset was timed. With the
-       reset timed the two units take 2,248 and 3,437 cells and meet setup,
-       hold, recovery and removal at both corners, worst hold slack 16.5 ps
-       and 16.7 ps at the fast corner (the README's layout table).
+       3,384 cells (316 um2 to 374 um2) before the reset was timed. These
+       runs were not repeated on ca53fbd. On ca53fbd ``make pnr``, with the
+       second repair and the reset timed, gives the two units 2,234 and 3,442
+       cells, and both meet setup, hold, recovery and removal at both corners,
+       worst hold slack 17.8 ps and 16.4 ps at the fast corner (the README's
+       layout table).
    * - The register files' pin access needs settings of the wheel's own
      - Each register file has its 210 signal pins in one M4 column, 24 nm from
        the macro's own M4 supply straps, so an M4-M5 via dropped onto a pin
@@ -96,7 +98,10 @@ Timing and area
        M4 spacing violations where clock leaf wires end at two register
        files' pin edges and supply straps. With both settings and a density of
        0.50 the wheel routes with no violation, meets both corners and its
-       routed netlist is proved equal to the RTL (the README's layout table).
+       routed netlist is proved equal to the RTL. The runs without these
+       settings were not repeated on ca53fbd. With them ``make pnr`` and
+       ``make pnr-equiv`` on ca53fbd give the same result (the README's layout
+       table).
        The settings are given to the wheel alone (Jasmine-TG design, section
        Layout settings). The other units with register files route clean
        without them.

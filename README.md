@@ -158,9 +158,9 @@ delays and the recovery and removal of its asynchronous clears are timed.
 
 The block is far larger than the 40,000 cells that one layout takes. Even the
 smallest configuration (`NUM_PORTS` 2, `FLOWS_PER_PORT` 64, `WINDOW` 32)
-synthesizes to 559,636 cells (`make netlist-test`), so the block is laid out
-unit by unit at that configuration, from the same settings and constraints,
-and each unit's ports get the same budget as the top's ports. The scheduler
+synthesizes to 567,904 cells (`make netlist-test` on ca53fbd), so the block
+is laid out unit by unit at that configuration, from the same settings and
+constraints, and each unit's ports get the same budget as the top's ports. The scheduler
 is laid out by its parts, and its own module holds only their instances.
 `make pnr` fails unless every net is routed, the router leaves no DRC
 violation and no setup, hold, recovery or removal slack is negative at either
@@ -177,8 +177,11 @@ queue and the holding set repair hold a second time after the clock tree
 (`unit_flow_jtg_sched_queue`, `unit_flow_jtg_sched_hold`).
 
 Every row below is measured by `make pnr PNR_UNIT=unit` and `make pnr-equiv
-PNR_UNIT=unit` on the RTL of 730ccdc, with the constraints that time the
-recovery and removal of each unit's asynchronous clears. Cells exclude fill
+PNR_UNIT=unit` on the RTL of ca53fbd, with the constraints that time the
+recovery and removal of each unit's asynchronous clears. Every unit meets
+every check at both corners and its routed netlist is proved equal to its
+RTL. Units whose logic is the same as in 730ccdc give the same figures as
+there. Cells exclude fill
 and tap cells, and are counted after layout, with the clock tree and the
 repair buffers. Clears counts the registers that `rst_ni` clears or sets
 asynchronously.
@@ -186,26 +189,26 @@ asynchronously.
 | Unit | Cells | Clears | Area (um2) | WC setup (ps) | WC hold (ps) | WC recovery (ps) | WC removal (ps) | BC setup (ps) | BC hold (ps) | BC recovery (ps) | BC removal (ps) | DRC | Unrouted | Routed netlist equal to RTL |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `jtg_builder` | 11,348 | 369 | 1,632 | 424.5 | 42.6 | 1,619.0 | 85.2 | 963.1 | 16.2 | 1,745.1 | 89.3 | 0 | 0 | proved |
-| `jtg_verifier` | 14,341 | 77 | 2,044 | 786.3 | 27.3 | 1,636.8 | 41.2 | 1,012.0 | 11.3 | 1,746.7 | 74.7 | 0 | 0 | proved |
+| `jtg_verifier` | 14,185 | 77 | 2,023 | 803.9 | 28.8 | 1,790.6 | 32.0 | 1,011.9 | 12.4 | 1,816.1 | 72.1 | 0 | 0 | proved |
 | `jtg_checker` | 28,920 | 701 | 5,495 | 779.0 | 30.8 | 1,700.5 | 50.1 | 1,571.9 | 25.5 | 1,785.4 | 65.6 | 0 | 0 | proved |
 | `jtg_slowpath` | 11,601 | 83 | 1,656 | 1,236.3 | 34.5 | 1,835.9 | 39.9 | 1,553.9 | 11.9 | 1,843.7 | 76.0 | 0 | 0 | proved |
-| `jtg_stats` | 63,385 | 990 | 17,741 | 461.0 | 42.4 | 728.6 | 298.4 | 964.1 | 17.7 | 1,309.7 | 188.3 | 0 | 0 | proved |
+| `jtg_stats` | 64,601 | 990 | 17,814 | 312.7 | 28.8 | 1,369.9 | 94.2 | 823.7 | 17.5 | 1,624.5 | 82.4 | 0 | 0 | proved |
 | `jtg_control` | 22,463 | 2,241 | 2,866 | 1,413.6 | 28.1 | 1,489.0 | 74.1 | 1,613.7 | 16.4 | 1,680.2 | 84.2 | 0 | 0 | proved |
 | `jtg_credit` | 7,355 | 682 | 886 | 713.6 | 45.8 | 1,547.6 | 106.8 | 892.4 | 12.4 | 1,697.2 | 110.0 | 0 | 0 | proved |
 | `jtg_timebase` | 6,009 | 1,282 | 878 | 666.1 | 56.7 | 1,589.1 | 64.8 | 1,292.0 | 13.4 | 1,711.3 | 89.9 | 0 | 0 | proved |
-| `jtg_sched_run` | 2,910 | 119 | 286 | 744.5 | 39.6 | 1,750.6 | 68.5 | 889.0 | 16.1 | 1,796.2 | 97.8 | 0 | 0 | proved |
+| `jtg_sched_run` | 2,913 | 121 | 286 | 740.8 | 38.9 | 1,745.7 | 66.7 | 890.0 | 17.4 | 1,792.0 | 97.0 | 0 | 0 | proved |
 | `jtg_sched_commit` | 26,843 | 13 | 3,895 | 549.3 | 37.7 | 1,863.6 | 46.4 | 805.8 | 17.6 | 1,862.8 | 69.6 | 0 | 0 | proved |
-| `jtg_sched_form` | 26,557 | 660 | 5,378 | 167.2 | 29.1 | 1,571.0 | 27.4 | 613.2 | 17.6 | 1,718.5 | 63.4 | 0 | 0 | proved |
-| `jtg_sched_table` | 4,950 | 268 | 556 | 144.9 | 66.7 | 1,664.9 | 54.9 | 624.7 | 15.9 | 1,751.6 | 89.2 | 0 | 0 | proved |
+| `jtg_sched_form` | 29,179 | 660 | 5,643 | 219.9 | 39.0 | 1,518.0 | 38.0 | 630.9 | 18.2 | 1,684.6 | 66.3 | 0 | 0 | proved |
+| `jtg_sched_table` | 6,658 | 268 | 757 | 126.1 | 66.8 | 1,747.2 | 71.8 | 615.9 | 13.5 | 1,790.2 | 95.5 | 0 | 0 | proved |
 | `jtg_sched_profile` | 10,760 | 132 | 2,899 | 434.2 | 26.9 | 1,813.9 | 50.6 | 735.6 | 17.3 | 1,825.5 | 84.9 | 0 | 0 | proved |
 | `jtg_sched_slip` | 1,585 | 5 | 650 | 517.2 | 75.6 | 1,849.4 | 78.5 | 1,433.7 | 15.4 | 1,839.0 | 99.9 | 0 | 0 | proved |
-| `jtg_sched_queue` | 2,248 | 238 | 273 | 862.4 | 66.1 | 1,735.0 | 89.5 | 956.3 | 16.5 | 1,784.5 | 106.8 | 0 | 0 | proved |
+| `jtg_sched_queue` | 2,234 | 240 | 275 | 833.9 | 69.4 | 1,748.5 | 66.0 | 942.0 | 17.8 | 1,789.9 | 96.3 | 0 | 0 | proved |
 | `jtg_sched_links` | 8,575 | 19 | 1,076 | 512.7 | 42.2 | 1,681.4 | 51.8 | 792.3 | 46.3 | 1,770.4 | 78.6 | 0 | 0 | proved |
 | `jtg_sched_order` | 80,403 | 198 | 8,468 | 616.9 | 45.6 | 1,568.2 | 91.2 | 1,270.3 | 45.8 | 1,719.9 | 87.4 | 0 | 0 | proved |
-| `jtg_sched_select` | 12,093 | 9 | 1,451 | 306.0 | 62.7 | 1,864.8 | 63.9 | 680.0 | 15.6 | 1,852.2 | 87.3 | 0 | 0 | proved |
-| `jtg_sched_hold` | 3,437 | 6 | 377 | 1,369.5 | 88.9 | 1,860.0 | 70.4 | 1,606.7 | 16.7 | 1,844.9 | 94.3 | 0 | 0 | proved |
+| `jtg_sched_select` | 12,460 | 9 | 1,484 | 308.7 | 63.5 | 1,886.5 | 36.4 | 682.0 | 13.8 | 1,866.4 | 68.3 | 0 | 0 | proved |
+| `jtg_sched_hold` | 3,442 | 6 | 381 | 1,367.7 | 72.3 | 1,856.7 | 73.4 | 1,605.1 | 16.4 | 1,843.7 | 95.0 | 0 | 0 | proved |
 | `jtg_sched_fields` | 13,251 | 192 | 1,969 | 183.8 | 29.5 | 1,831.5 | 40.7 | 617.0 | 22.2 | 1,836.9 | 73.5 | 0 | 0 | proved |
-| `jtg_sched_wheel` | 31,635 | 2,354 | 19,812 | 489.9 | 49.3 | 1,244.4 | 227.5 | 774.7 | 24.4 | 1,565.3 | 157.7 | 0 | 0 | proved |
+| `jtg_sched_wheel` | 32,366 | 2,355 | 19,930 | 79.7 | 47.3 | 1,405.0 | 149.2 | 590.1 | 21.5 | 1,632.6 | 119.0 | 0 | 0 | proved |
 
 The random gap logic (`jtg_sched_gap`) has no register of its own and is
 instantiated in the formation, so it is laid out as part of `jtg_sched_form`,
