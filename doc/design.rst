@@ -1579,9 +1579,11 @@ beside the same pick of the offer order, and the two sets are chosen between by
 whether the credited set is empty. The order stage's successor compares sit
 behind the delta read of the selection's flow and its forward from F2, and the
 formation's successor due behind the same read. In ``make synth`` on 730ccdc
-every one of these paths meets, and the worst path of the schedulers (+13.3
-ps) is the formation's ideal write. In the scheduler synthesized alone the
-order stage's successor eligibility misses by -94.6 ps (see the known issues).
+every one of these paths met, and the worst path of the schedulers (+13.3
+ps) was the formation's ideal write. In the scheduler synthesized alone the
+order stage's successor eligibility missed by -94.6 ps there. In ``make
+synth`` on ca53fbd the successor compares of port 1 and the selection of
+port 2 miss, among other scheduler paths (see the known issues).
 Synthesis maps every add and subtraction to a ripple chain, so the wide sums of
 the formation and the due compares are prefix networks written out in the RTL.
 

@@ -5,6 +5,13 @@ Every missed target, failing test, untested feature and known weakness of the
 current build is listed here with its reason. The targets are those of the
 requirements and are not changed by the figures below.
 
+The figures of ``make synth``, ``make pnr``, ``make pnr-equiv`` and ``make
+netlist-test`` come from the RTL of ca53fbd. Those of ``make synth-unit``,
+the CI run (``make test``, ``make formal``, ``make coverage`` and ``make
+mutants``) and the layout runs with the common settings are still those of
+730ccdc or of f719619, which has the same RTL, because these targets were not
+re-run on ca53fbd.
+
 Timing and area
 ---------------
 
@@ -13,6 +20,21 @@ Timing and area
 
    * - Issue
      - Reason or figure
+   * - The whole design misses 384 MHz by the timing report
+     - ``make synth`` on the RTL of ca53fbd (3,450,583 cells) misses the clock
+       by -423.9 ps by the timing report, at the worst of 248 failing
+       endpoints (total -45,244.8 ps), and meets it by the estimate with 4.2 ps
+       to spare. Every failing endpoint lies in the flow scheduler of port 1,
+       2, 3 or 4, and those of ports 0 and 5 to 7 meet, although all eight are
+       the same RTL. The failing paths are listed in the table below. In the
+       worst path, the wheel's 1,024-way read of the fine slots' live bits by
+       the scanner's run cycle, a single inverter on one bit of the run cycle
+       drives 48 loads, and its output takes 2.6 ns to slew, since the timing
+       report adds no buffer. The next, 41 levels deep, runs through a ripple
+       carry chain of full adders in the slip unit, whose RTL is the same as
+       in 730ccdc. On 730ccdc the whole design met the clock by both measures
+       (+13.3 ps and +6.2 ps). The RTL has not been changed for this miss, and
+       each unit's layout still meets at the smallest configuration.
    * - One port's flow scheduler alone misses 384 MHz by the timing report
      - ``make synth-unit UNIT=jtg_sched`` on the RTL of 730ccdc (313,437 cells)
        meets the clock by the estimate with 37.5 ps to spare and misses by
@@ -22,11 +44,13 @@ Timing and area
        and by -18.9 ps from the same register to the formation's successor due
        (``u_form.f1_due_q``). Both paths read the flow's delta from the
        formation arrays and add it to the due before the compare. In the whole
-       design (``make synth`` on 730ccdc) every path of the schedulers meets,
-       worst +13.3 ps, and so does every unit's layout. Synthesis draws its
-       cells anew on any change of the text, and these paths have no margin
-       for the draw. Shortening them is the next timing step and is not
-       built.
+       design of 730ccdc (``make synth``) every path of the schedulers met,
+       worst +13.3 ps. On ca53fbd the same paths miss in port 1 of the whole
+       design (``u_order.eligible_next_o``, -90.2 ps), while every unit's
+       layout meets. ``make synth-unit`` was not re-run on ca53fbd. Synthesis
+       draws its cells anew on any change of the text, and these paths have
+       no margin for the draw. Shortening them is the next timing step and is
+       not built.
    * - Scheduler next pointers are flip-flops
      - The requirements keep the wheel's flow lists in SRAM. The next pointers
        of a port are flip-flops with 19 write ports, 76,757 cells at the
@@ -109,6 +133,85 @@ Timing and area
      - It depends on ``tx_tready_i`` through one gate so that a resynchronization
        leaves phase ``STOP`` in the accept cycle of the last beat.
 
+Failing paths of ``make synth`` on ca53fbd, by group of endpoints. Each row
+gives the worst endpoint of its group (``build/synth/failing.rpt``), with the
+instance names below the port's scheduler (``g_port[n].u_sched``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Start
+     - End
+     - Failing endpoints
+     - Worst slack (ps)
+   * - 3
+     - ``u_wheel.u_scan_slot.out_q[4]``
+     - ``u_wheel.scan_live_q``
+     - 1
+     - -423.9
+   * - 4
+     - ``u_slip.collided_q``
+     - ``u_slip.collided_data_q[36]``
+     - 32
+     - -314.7
+   * - 4
+     - ``u_slip.collided_q``
+     - write data of the slip RAM (``u_slip.u_slip``)
+     - 128
+     - -267.1
+   * - 1
+     - ``u_select.sel_flow_o[0]``
+     - ``u_order.before_o[492]``
+     - 44
+     - -125.2
+   * - 1
+     - ``u_select.sel_flow_o[0]``
+     - ``u_order.before_move_o[492]``
+     - 12
+     - -125.2
+   * - 2
+     - ``u_run.state_q[0]``
+     - ``u_select.sel_flow_o[5]``
+     - 9
+     - -102.0
+   * - 4
+     - ``u_form.f2_gap_q[0]``
+     - ``u_form.ideal_collided_data_q[34]``
+     - 1
+     - -94.0
+   * - 1
+     - ``u_select.sel_flow_o[0]``
+     - ``u_order.eligible_next_o[24]``
+     - 1
+     - -90.2
+   * - 4
+     - ``u_form.f2_gap_q[0]``
+     - write data of the ideal RAM (``u_form.u_ideal``)
+     - 4
+     - -75.1
+   * - 2
+     - ``u_run.state_q[2]``
+     - ``u_select.sel_due_o[14]``
+     - 12
+     - -49.9
+   * - 4
+     - ``u_form.f2_due_q[8]``
+     - ``u_wheel.walk_flow_q[2]``
+     - 2
+     - -30.2
+   * - 1
+     - ``u_run.state_q[0]``
+     - ``u_select.sel_due_o[31]``
+     - 2
+     - -18.1
+
+The timing report of ``make synth`` (``build/synth/timing.rpt``) gives its
+worst 20 paths in full: 13 levels for the wheel path and 40 or 41 for the
+slip paths. The worst path ending in each unit is in
+``build/synth/summary.txt``. The other groups' levels are not reported by
+the target.
+
 Function
 --------
 
@@ -183,7 +286,7 @@ Verification
        RTL of 730ccdc) each of its nine tasks took 126 s to 338 s of
        processor time, of the 900 s that ``make formal`` allows each process.
    * - A CI run on two cores may come close to the two hours that CI allows
-     - No CI run on two cores was made on the release RTL. The clean-clone run
+     - No CI run on two cores was made on 730ccdc or ca53fbd. The clean-clone run
        on f719619 limited to four cores (README, Running) used 13,635 s of
        processor time in steps that each run alone on fewer than six cores:
        lint 999 s, the simulator's tests 3,178 s, formal 2,650 s, coverage

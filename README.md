@@ -14,19 +14,27 @@ software is [sw/jtg_regs.h](sw/jtg_regs.h).
 
 ## Status
 
-Release 1.0 is the RTL of revision 730ccdc. On it the whole design meets the
-384 MHz clock at the ASAP7 slow corner by the timing report (+13.3 ps) and by
-the synthesis estimate (+6.2 ps) (`make synth`), every unit of the layout list
-routes with no DRC violation, meets setup, hold, recovery and removal at both
-corners and is proved equal to its RTL (`make pnr`, `make pnr-equiv`), and the
-synthesis netlist of the smallest configuration runs a top-level test from X
-(`make netlist-test`). Every unit
-and feature of the requirements is built and runs at the top level, and no
-data corruption or hang is known. Every figure below comes from the RTL of
-730ccdc, and those of the CI run from f719619, which has the same RTL. One
-port's flow scheduler synthesized alone misses the clock by the timing
-report, while the same logic meets it in the whole design (see the known
-issues).
+Release 1.0 is the RTL of revision 730ccdc. The RTL to be released next is
+that of revision ca53fbd, on which synthesis of the whole design, every
+unit's layout and the netlist run were measured again. On ca53fbd every unit
+of the layout list routes with no DRC violation, meets setup, hold, recovery
+and removal at both corners and is proved equal to its RTL (`make pnr`,
+`make pnr-equiv`), and the synthesis netlist of the smallest configuration
+passes a top-level test from X (`make netlist-test`). The whole design misses
+the 384 MHz clock at the ASAP7 slow corner by the timing report, by -423.9 ps
+at the worst of 248 failing endpoints, all of them in the flow schedulers,
+and meets it by the synthesis estimate with 4.2 ps to spare (`make synth`, see
+the known issues). On 730ccdc the whole design met the clock by both
+measures.
+
+The CI steps (`make lint`, `make test`, `make elab`, `make formal`, `make
+coverage` and `make mutants`) and the unit syntheses (`make synth-unit`,
+`make synth-sched`) were not re-run on ca53fbd for these figures. Their
+figures below are still those of the CI run on f719619, which has the RTL of
+730ccdc, and of 730ccdc itself. Every unit and feature of the requirements is
+built and runs at the top level, and no data corruption or hang is known.
+One port's flow scheduler synthesized alone missed the clock by the timing
+report on 730ccdc, while the same logic met it in the whole design there.
 
 ## Block diagram
 
@@ -134,8 +142,8 @@ in the design manual) with an empty HOME, limited to four cores of this
 machine (`bash .ci/run`), took 3,757 s and passed 205 checks: lint 306 s
 (999 s of processor time), the simulator's tests 945 s (3,178 s),
 elaboration 10 s, formal 716 s (2,650 s), coverage 1,620 s (6,277 s, 42
-cases) and mutants 148 s (512 s). The layouts and the netlist run of the
-release ran on the other four cores beside it.
+cases) and mutants 148 s (512 s). The layouts and the netlist run of
+730ccdc ran on the other four cores beside it.
 
 ## Parameters
 
@@ -223,8 +231,8 @@ by synthesis of the top (see the known issues).
 ## Measured results
 
 The rows measured by `make test`, `make formal`, `make coverage` and `make
-mutants` come from the CI run on f719619 above, and the clock from `make
-synth` on 730ccdc.
+mutants` come from the CI run on f719619 above (the RTL of 730ccdc) and were
+not re-measured on ca53fbd. The clock comes from `make synth` on ca53fbd.
 
 | Target | Result | Measured by |
 |---|---|---|
@@ -239,7 +247,7 @@ synth` on 730ccdc.
 | Line and branch coverage at least 90%, every cover point of the test plan hit, every exclusion used | 99.7% of lines (3,160 of 3,170), 99.1% of branches (1,167 of 1,178), 23 of 23 cover points, each of the 9 exclusion rules matching lines with coverage points | `make coverage` in `.ci/run` on f719619, every case of its list, and again with the cover point and exclusion checks on the same RTL (42 cases) |
 | RTL mutants killed by the named test | 29 of 32 killed, 2 proved equivalent (`verifier.01`, `sched.05`), 1 waived as equivalent (`sched.08`), none open | `make mutants` in `.ci/run` on f719619, every row |
 | Snapshot copy within 4,096 cycles | 177 cycles (2 ports, 256 flows) and 249 cycles (default), worst 1,959 at full load on one flow in the unit test | `make test` (`test_top_rx_snapshot`, `test_stats`) |
-| 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | met: +13.3 ps by the timing report and +6.2 ps by the estimate (see Synthesis below) | `make synth` on 730ccdc |
+| 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | missed: -423.9 ps by the timing report at the worst of 248 failing endpoints, met with +4.2 ps by the estimate (see Synthesis below and the known issues) | `make synth` on ca53fbd |
 
 ### Synthesis
 
@@ -253,34 +261,38 @@ positive estimate. `make synth-unit UNIT=x` synthesizes one unit as the top
 under the same constraints, so its ports get the chip's input and output
 budgets of 30 % of the cycle each.
 
-| Unit | Cells | Macros | Area (um2) | Slack, timing report (ps) | Slack, estimate (ps) | Worst path of the timing report | Slack in the whole design, timing report (ps), by `make synth` | Measured by |
+| Unit | Cells | Macros | Area (um2) | Slack, timing report (ps) | Slack, estimate (ps) | Worst path of the timing report | Slack in the whole design, timing report (ps), by `make synth` on ca53fbd | Measured by |
 |---|---|---|---|---|---|---|---|---|
-| `jtg_sched` | 313,437 | 126 | 76,726 | -94.6 | 37.5 | `u_select.sel_flow_o` to `u_order.eligible_next_o`, 42 levels | 13.3 | `make synth-unit UNIT=jtg_sched` |
-| `jtg_builder` | 9,471 | 0 | 1,461 | 188.9 | 272.4 | `desc_i` to `staged_due_ok_q`, 36 levels | 219.3 | `make synth-unit UNIT=jtg_builder` |
-| `jtg_verifier` | 12,298 | 0 | 1,842 | 505.3 | 149.2 | `in_cell_q` to `crc_q`, 22 levels | 283.6 | `make synth-unit UNIT=jtg_verifier` |
-| `jtg_timebase` | 3,751 | 0 | 691 | 315.3 | 451.8 | `arm_i` to `g_event[0].u_event.low_reached_q`, 22 levels | 254.5 | `make synth-unit UNIT=jtg_timebase` |
-| `jtg_credit` | 23,597 | 0 | 3,024 | 107.9 | 274.6 | `port_idle_i` to `g_port[7].u_port.drain_q`, 29 levels | 512.5 | `make synth-unit UNIT=jtg_credit` |
-| `jtg_control` | 39,960 | 0 | 5,426 | 793.2 | 123.6 | `u_axil.read_addr_q` to `u_axil.rdata_q`, 23 levels | 194.7 | `make synth-unit UNIT=jtg_control` |
-| `jtg_checker` | 9,761 | 14 | 5,049 | 66.7 | 74.0 | `u_slow_queue.head_q` to `u_slow_queue.stored_q`, 41 levels | 83.7 | `make synth-unit UNIT=jtg_checker` |
-| `jtg_slowpath` | 42,036 | 0 | 6,094 | 186.4 | 143.3 | `g_port[3].u_stage.read_pointer_q` to `move_record_q`, 32 levels | 477.2 | `make synth-unit UNIT=jtg_slowpath` |
-| `jtg_stats` | 52,738 | 58 | 24,154 | 102.5 | 8.3 | `rx_event_i` to `u_ports.snap_q[12]`, 29 levels | 175.5 | `make synth-unit UNIT=jtg_stats` |
+| `jtg_sched` | 313,437 | 126 | 76,726 | -94.6 | 37.5 | `u_select.sel_flow_o` to `u_order.eligible_next_o`, 42 levels | -423.9 | `make synth-unit UNIT=jtg_sched` on 730ccdc |
+| `jtg_builder` | 9,471 | 0 | 1,461 | 188.9 | 272.4 | `desc_i` to `staged_due_ok_q`, 36 levels | 246.2 | `make synth-unit UNIT=jtg_builder` on 730ccdc |
+| `jtg_verifier` | 12,298 | 0 | 1,842 | 505.3 | 149.2 | `in_cell_q` to `crc_q`, 22 levels | 374.6 | `make synth-unit UNIT=jtg_verifier` on 730ccdc |
+| `jtg_timebase` | 3,751 | 0 | 691 | 315.3 | 451.8 | `arm_i` to `g_event[0].u_event.low_reached_q`, 22 levels | 258.3 | `make synth-unit UNIT=jtg_timebase` on 730ccdc |
+| `jtg_credit` | 23,597 | 0 | 3,024 | 107.9 | 274.6 | `port_idle_i` to `g_port[7].u_port.drain_q`, 29 levels | 458.3 | `make synth-unit UNIT=jtg_credit` on 730ccdc |
+| `jtg_control` | 39,960 | 0 | 5,426 | 793.2 | 123.6 | `u_axil.read_addr_q` to `u_axil.rdata_q`, 23 levels | 137.9 | `make synth-unit UNIT=jtg_control` on 730ccdc |
+| `jtg_checker` | 9,761 | 14 | 5,049 | 66.7 | 74.0 | `u_slow_queue.head_q` to `u_slow_queue.stored_q`, 41 levels | 69.0 | `make synth-unit UNIT=jtg_checker` on 730ccdc |
+| `jtg_slowpath` | 42,036 | 0 | 6,094 | 186.4 | 143.3 | `g_port[3].u_stage.read_pointer_q` to `move_record_q`, 32 levels | 348.4 | `make synth-unit UNIT=jtg_slowpath` on 730ccdc |
+| `jtg_stats` | 52,738 | 58 | 24,154 | 102.5 | 8.3 | `rx_event_i` to `u_ports.snap_q[12]`, 29 levels | 231.3 | `make synth-unit UNIT=jtg_stats` on 730ccdc |
 
-Every row and the whole design's figures below come from the RTL of 730ccdc.
-The scheduler alone misses by the timing report on the path from the
-registered selection to the order stage's eligibility of the successor, which
-meets in the whole design (see the known issues). The whole design is measured
-by `make synth`, which writes the worst path ending in each unit to
-`build/synth/summary.txt` and `build/synth/timing_units.rpt`, and the worst
-20,000 failing endpoints to `build/synth/failing.rpt`.
+The unit rows come from `make synth-unit` on the RTL of 730ccdc, which was
+not re-run on ca53fbd. The scheduler alone missed there by the timing report
+on the path from the registered selection to the order stage's eligibility of
+the successor, which met in the whole design of 730ccdc. The column of the
+whole design and the figures below come from `make synth` on ca53fbd, which
+writes the worst path ending in each unit to `build/synth/summary.txt` and
+`build/synth/timing_units.rpt`, and the worst 20,000 failing endpoints to
+`build/synth/failing.rpt`. It ran with two threads (`SYNTH_THREADS=2`) and
+needed 17.3 GB. A run with the default four threads needed more than 20 GB,
+gave the same timing and failing endpoint reports, and was stopped for want
+of memory while it wrote its unit report.
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Cells | 3,265,178, of which 544,802 flip-flops | `make synth` |
-| Macros | 1,584 | `make synth` |
-| Area | 888,835 um2 | `make synth` |
-| Worst slack, timing report | +13.3 ps, the formation's ideal time (`u_form.f2_ideal_q`) to the ideal RAM's collision register (`u_form.ideal_collided_data_q`), 31 levels | `make synth` |
-| Worst slack, estimate | +6.2 ps, a statistics pipeline register (`u_flow.s2_hit1_q`) to the next stage (`u_flow.s3_result_q`) | `make synth` |
-| Failing endpoints of the timing report | none | `make synth` |
+| Cells | 3,450,583, of which 544,290 flip-flops | `make synth` on ca53fbd |
+| Macros | 1,584 | `make synth` on ca53fbd |
+| Area | 906,775 um2 | `make synth` on ca53fbd |
+| Worst slack, timing report | -423.9 ps, port 3's wheel, from the scanner's run cycle copy (`u_wheel.u_scan_slot.out_q`) through the 1,024-way read of the fine slots' live bits to `u_wheel.scan_live_q`, 13 levels | `make synth` on ca53fbd |
+| Worst slack, estimate | +4.2 ps, a statistics pipeline register (`u_flow.s2_hit1_q`) to the next stage (`u_flow.s3_result_q`) | `make synth` on ca53fbd |
+| Failing endpoints of the timing report | 248, every one in the flow schedulers of ports 1 to 4, total negative slack -45,244.8 ps (see the known issues) | `make synth` on ca53fbd |
 
 ### Netlist simulation
 
@@ -288,8 +300,10 @@ The synthesis netlist of the whole top at the smallest configuration runs the
 top-level test `BackToBack64` in the simulator in four states from X, with the
 PDK's cell models (`make netlist-test`). Every top-level test checks in a
 four-state run that the control outputs (every valid, ready and `irq_o`) are
-known from reset on. On the RTL of 730ccdc the netlist (559,636 cells)
-passes, control outputs included, in a simulation of 36 minutes.
+known from reset on. On the RTL of ca53fbd the netlist (567,904 cells)
+passes, control outputs included, in 923 s of simulation for 23,486 ns of
+simulated time. On 730ccdc the netlist had 559,636 cells and its simulation
+took 36 minutes.
 
 ## Known issues
 
