@@ -286,9 +286,10 @@ Verification
        RTL of 730ccdc) each of its nine tasks took 126 s to 338 s of
        processor time, of the 900 s that ``make formal`` allows each process.
    * - A CI run on two cores may come close to the two hours that CI allows
-     - No CI run on two cores was made on 730ccdc or ca53fbd. The clean-clone run
-       on f719619 limited to four cores (README, Running) used 13,635 s of
-       processor time in steps that each run alone on fewer than six cores:
+     - No CI run on two cores was made on 730ccdc, and none is recorded for
+       ca53fbd. The clean-clone run on f719619 limited to four cores (README,
+       Running) used 13,635 s of processor time in steps that each run alone
+       on fewer than six cores:
        lint 999 s, the simulator's tests 3,178 s, formal 2,650 s, coverage
        6,277 s and mutants 512 s. Spread over two cores that is some 6,800 s
        of the 7,200 s limit, far short of the margin aimed at and not the half
