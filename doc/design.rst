@@ -1579,9 +1579,11 @@ beside the same pick of the offer order, and the two sets are chosen between by
 whether the credited set is empty. The order stage's successor compares sit
 behind the delta read of the selection's flow and its forward from F2, and the
 formation's successor due behind the same read. In ``make synth`` on 730ccdc
-every one of these paths meets, and the worst path of the schedulers (+13.3
-ps) is the formation's ideal write. In the scheduler synthesized alone the
-order stage's successor eligibility misses by -94.6 ps (see the known issues).
+every one of these paths met, and the worst path of the schedulers (+13.3
+ps) was the formation's ideal write. In the scheduler synthesized alone the
+order stage's successor eligibility missed by -94.6 ps there. In ``make
+synth`` on ca53fbd the successor compares of port 1 and the selection of
+port 2 miss, among other scheduler paths (see the known issues).
 Synthesis maps every add and subtraction to a ripple chain, so the wide sums of
 the formation and the due compares are prefix networks written out in the RTL.
 
@@ -2060,7 +2062,8 @@ global placement starts, with one input buffer driving every clear, so the
 reset slack before placement means nothing. The design repair after
 placement builds the reset tree anew for slew, capacitance and fanout, and
 the hold repairs after the clock tree and after global routing pad its trunk
-where the early release would come too soon after the clock. The slowest reset tree is
-that of the statistics unit (990 clears), 30 buffers deep on its slowest
-branch, which takes 1.4 ns at the slow corner and still leaves 728.6 ps of
-recovery slack. The widest is the wheel's, with 2,354 clears.
+where the early release would come too soon after the clock. The slowest
+reset tree is that of the statistics unit (990 clears). On the RTL of ca53fbd
+its worst branch is 18 buffers deep, the input buffer and six hold buffers
+among them, takes 0.8 ns at the slow corner and still leaves 1,369.9 ps of
+recovery slack. The widest is the wheel's, with 2,355 clears.

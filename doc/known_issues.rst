@@ -5,6 +5,13 @@ Every missed target, failing test, untested feature and known weakness of the
 current build is listed here with its reason. The targets are those of the
 requirements and are not changed by the figures below.
 
+The figures of ``make synth``, ``make pnr``, ``make pnr-equiv``, ``make
+netlist-test`` and of the CI run (``make test``, ``make formal``, ``make
+coverage`` and ``make mutants``, on 1a10f89) come from the RTL of ca53fbd.
+Those of ``make synth-unit`` and of the layout runs with the common settings
+are still those of 730ccdc, because these targets were not re-run on
+ca53fbd.
+
 Timing and area
 ---------------
 
@@ -13,6 +20,21 @@ Timing and area
 
    * - Issue
      - Reason or figure
+   * - The whole design misses 384 MHz by the timing report
+     - ``make synth`` on the RTL of ca53fbd (3,450,583 cells) misses the clock
+       by -423.9 ps by the timing report, at the worst of 248 failing
+       endpoints (total -45,244.8 ps), and meets it by the estimate with 4.2 ps
+       to spare. Every failing endpoint lies in the flow scheduler of port 1,
+       2, 3 or 4, and those of ports 0 and 5 to 7 meet, although all eight are
+       the same RTL. The failing paths are listed in the table below. In the
+       worst path, the wheel's 1,024-way read of the fine slots' live bits by
+       the scanner's run cycle, a single inverter on one bit of the run cycle
+       drives 48 loads, and its output takes 2.6 ns to slew, since the timing
+       report adds no buffer. The next, 41 levels deep, runs through a ripple
+       carry chain of full adders in the slip unit, whose RTL is the same as
+       in 730ccdc. On 730ccdc the whole design met the clock by both measures
+       (+13.3 ps and +6.2 ps). The RTL has not been changed for this miss, and
+       each unit's layout still meets at the smallest configuration.
    * - One port's flow scheduler alone misses 384 MHz by the timing report
      - ``make synth-unit UNIT=jtg_sched`` on the RTL of 730ccdc (313,437 cells)
        meets the clock by the estimate with 37.5 ps to spare and misses by
@@ -22,11 +44,13 @@ Timing and area
        and by -18.9 ps from the same register to the formation's successor due
        (``u_form.f1_due_q``). Both paths read the flow's delta from the
        formation arrays and add it to the due before the compare. In the whole
-       design (``make synth`` on 730ccdc) every path of the schedulers meets,
-       worst +13.3 ps, and so does every unit's layout. Synthesis draws its
-       cells anew on any change of the text, and these paths have no margin
-       for the draw. Shortening them is the next timing step and is not
-       built.
+       design of 730ccdc (``make synth``) every path of the schedulers met,
+       worst +13.3 ps. On ca53fbd the same paths miss in port 1 of the whole
+       design (``u_order.eligible_next_o``, -90.2 ps), while every unit's
+       layout meets. ``make synth-unit`` was not re-run on ca53fbd. Synthesis
+       draws its cells anew on any change of the text, and these paths have
+       no margin for the draw. Shortening them is the next timing step and is
+       not built.
    * - Scheduler next pointers are flip-flops
      - The requirements keep the wheel's flow lists in SRAM. The next pointers
        of a port are flip-flops with 19 write ports, 76,757 cells at the
@@ -36,8 +60,8 @@ Timing and area
        of one cycle (design manual, Flow scheduler, Cell store and next
        pointers).
    * - The block is laid out unit by unit
-     - The smallest configuration synthesizes to 559,636 cells on the RTL
-       of 730ccdc (``make netlist-test``), far past the 40,000 cells of one
+     - The smallest configuration synthesizes to 567,904 cells on the RTL
+       of ca53fbd (``make netlist-test``), far past the 40,000 cells of one
        layout, so each unit is laid out alone with the top's port budget at
        its ports. A path through logic on both sides of a unit boundary is
        timed in full only by synthesis of the top (``make synth``).
@@ -59,11 +83,11 @@ Timing and area
        Synthesis of the top times the release with ideal clocks and counts
        the wide reset net as buffered, and it does not time removal at all.
        With each unit's clock as its own layout builds it, the release may
-       reach a unit's pin up to 728.6 ps after the late budget (the
-       statistics unit) and no more than 27.4 ps before the early budget (the
-       formation), both at the slow corner (the README's layout table). The
-       path from the top's ``rst_ni`` port into the synchronizer is
-       asynchronous by design and is not timed anywhere.
+       reach a unit's pin up to 1,369.9 ps after the late budget (the
+       statistics unit) and no more than 32.0 ps before the early budget (the
+       verifier), both at the slow corner (``make pnr`` on ca53fbd, the
+       README's layout table). The path from the top's ``rst_ni`` port into
+       the synchronizer is asynchronous by design and is not timed anywhere.
    * - The queue and the holding set need a hold repair of their own
      - Nearly every output of these units comes straight from a register, and
        at the fast corner each such output needs several hold buffers to meet
@@ -79,10 +103,12 @@ Timing and area
        ``older_o``. A second hold repair after the clock tree without the cap
        (``syn/hold_repair.tcl``, given to these two units alone) took the
        queue from 2,138 to 2,252 cells and the holding set from 2,758 to
-       3,384 cells (316 um2 to 374 um2) before the reset was timed. With the
-       reset timed the two units take 2,248 and 3,437 cells and meet setup,
-       hold, recovery and removal at both corners, worst hold slack 16.5 ps
-       and 16.7 ps at the fast corner (the README's layout table).
+       3,384 cells (316 um2 to 374 um2) before the reset was timed. These
+       runs were not repeated on ca53fbd. On ca53fbd ``make pnr``, with the
+       second repair and the reset timed, gives the two units 2,234 and 3,442
+       cells, and both meet setup, hold, recovery and removal at both corners,
+       worst hold slack 17.8 ps and 16.4 ps at the fast corner (the README's
+       layout table).
    * - The register files' pin access needs settings of the wheel's own
      - Each register file has its 210 signal pins in one M4 column, 24 nm from
        the macro's own M4 supply straps, so an M4-M5 via dropped onto a pin
@@ -96,13 +122,95 @@ Timing and area
        M4 spacing violations where clock leaf wires end at two register
        files' pin edges and supply straps. With both settings and a density of
        0.50 the wheel routes with no violation, meets both corners and its
-       routed netlist is proved equal to the RTL (the README's layout table).
+       routed netlist is proved equal to the RTL. The runs without these
+       settings were not repeated on ca53fbd. With them ``make pnr`` and
+       ``make pnr-equiv`` on ca53fbd give the same result (the README's layout
+       table).
        The settings are given to the wheel alone (Jasmine-TG design, section
        Layout settings). The other units with register files route clean
        without them.
    * - Builder ``idle_o`` is not a flop output
      - It depends on ``tx_tready_i`` through one gate so that a resynchronization
        leaves phase ``STOP`` in the accept cycle of the last beat.
+
+Failing paths of ``make synth`` on ca53fbd, by group of endpoints. Each row
+gives the worst endpoint of its group (``build/synth/failing.rpt``), with the
+instance names below the port's scheduler (``g_port[n].u_sched``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Start
+     - End
+     - Failing endpoints
+     - Worst slack (ps)
+   * - 3
+     - ``u_wheel.u_scan_slot.out_q[4]``
+     - ``u_wheel.scan_live_q``
+     - 1
+     - -423.9
+   * - 4
+     - ``u_slip.collided_q``
+     - ``u_slip.collided_data_q[36]``
+     - 32
+     - -314.7
+   * - 4
+     - ``u_slip.collided_q``
+     - write data of the slip RAM (``u_slip.u_slip``)
+     - 128
+     - -267.1
+   * - 1
+     - ``u_select.sel_flow_o[0]``
+     - ``u_order.before_o[492]``
+     - 44
+     - -125.2
+   * - 1
+     - ``u_select.sel_flow_o[0]``
+     - ``u_order.before_move_o[492]``
+     - 12
+     - -125.2
+   * - 2
+     - ``u_run.state_q[0]``
+     - ``u_select.sel_flow_o[5]``
+     - 9
+     - -102.0
+   * - 4
+     - ``u_form.f2_gap_q[0]``
+     - ``u_form.ideal_collided_data_q[34]``
+     - 1
+     - -94.0
+   * - 1
+     - ``u_select.sel_flow_o[0]``
+     - ``u_order.eligible_next_o[24]``
+     - 1
+     - -90.2
+   * - 4
+     - ``u_form.f2_gap_q[0]``
+     - write data of the ideal RAM (``u_form.u_ideal``)
+     - 4
+     - -75.1
+   * - 2
+     - ``u_run.state_q[2]``
+     - ``u_select.sel_due_o[14]``
+     - 12
+     - -49.9
+   * - 4
+     - ``u_form.f2_due_q[8]``
+     - ``u_wheel.walk_flow_q[2]``
+     - 2
+     - -30.2
+   * - 1
+     - ``u_run.state_q[0]``
+     - ``u_select.sel_due_o[31]``
+     - 2
+     - -18.1
+
+The timing report of ``make synth`` (``build/synth/timing.rpt``) gives its
+worst 20 paths in full: 13 levels for the wheel path and 40 or 41 for the
+slip paths. The worst path ending in each unit is in
+``build/synth/summary.txt``. The other groups' levels are not reported by
+the target.
 
 Function
 --------
@@ -175,8 +283,8 @@ Verification
        a wrap of either wheel (Formal proofs, section Limits). The proof also
        takes no flow write from the run start until the scan runs, although the
        unit allows them. With flow writes in every cycle its tasks run far
-       past the time limits of ``make formal``. In the CI run on f719619 (the
-       RTL of 730ccdc) each of its nine tasks took 126 s to 338 s of
+       past the time limits of ``make formal``. In the CI run on 1a10f89 (the
+       RTL of ca53fbd) each of its nine tasks took 98 s to 216 s of
        processor time, of the 900 s that ``make formal`` allows each process.
    * - A CI run on two cores may come close to the two hours that CI allows
      - No CI run on two cores was made. The clean-clone run on 1a10f89 (the

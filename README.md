@@ -14,19 +14,28 @@ software is [sw/jtg_regs.h](sw/jtg_regs.h).
 
 ## Status
 
-Release 1.0 is the RTL of revision 730ccdc. On it the whole design meets the
-384 MHz clock at the ASAP7 slow corner by the timing report (+13.3 ps) and by
-the synthesis estimate (+6.2 ps) (`make synth`), every unit of the layout list
-routes with no DRC violation, meets setup, hold, recovery and removal at both
-corners and is proved equal to its RTL (`make pnr`, `make pnr-equiv`), and the
-synthesis netlist of the smallest configuration runs a top-level test from X
-(`make netlist-test`). Every unit
-and feature of the requirements is built and runs at the top level, and no
-data corruption or hang is known. Every figure below comes from the RTL of
-730ccdc, and those of the CI run from f719619, which has the same RTL. One
-port's flow scheduler synthesized alone misses the clock by the timing
-report, while the same logic meets it in the whole design (see the known
-issues).
+Release 1.0 is the RTL of revision 730ccdc. The RTL to be released next is
+that of revision ca53fbd, on which synthesis of the whole design, every
+unit's layout and the netlist run were measured again. On ca53fbd every unit
+of the layout list routes with no DRC violation, meets setup, hold, recovery
+and removal at both corners and is proved equal to its RTL (`make pnr`,
+`make pnr-equiv`), and the synthesis netlist of the smallest configuration
+passes a top-level test from X (`make netlist-test`). The whole design misses
+the 384 MHz clock at the ASAP7 slow corner by the timing report, by -423.9 ps
+at the worst of 248 failing endpoints, all of them in the flow schedulers,
+and meets it by the synthesis estimate with 4.2 ps to spare (`make synth`, see
+the known issues). On 730ccdc the whole design met the clock by both
+measures.
+
+The CI steps (`make lint`, `make test`, `make elab`, `make formal`, `make
+coverage` and `make mutants`) ran on 1a10f89, which has the RTL of ca53fbd
+(see Running). The unit syntheses (`make synth-unit`, `make synth-sched`)
+were not re-run on ca53fbd, and their figures below are those of 730ccdc.
+Every unit and feature of the requirements is built and runs at the top
+level, and no data corruption is known. Two limits of the emission rule for
+flows rewritten during a run are listed in the known issues. One port's flow
+scheduler synthesized alone missed the clock by the timing report on 730ccdc,
+while the same logic met it in the whole design there.
 
 ## Block diagram
 
@@ -157,9 +166,9 @@ delays and the recovery and removal of its asynchronous clears are timed.
 
 The block is far larger than the 40,000 cells that one layout takes. Even the
 smallest configuration (`NUM_PORTS` 2, `FLOWS_PER_PORT` 64, `WINDOW` 32)
-synthesizes to 559,636 cells (`make netlist-test`), so the block is laid out
-unit by unit at that configuration, from the same settings and constraints,
-and each unit's ports get the same budget as the top's ports. The scheduler
+synthesizes to 567,904 cells (`make netlist-test` on ca53fbd), so the block
+is laid out unit by unit at that configuration, from the same settings and
+constraints, and each unit's ports get the same budget as the top's ports. The scheduler
 is laid out by its parts, and its own module holds only their instances.
 `make pnr` fails unless every net is routed, the router leaves no DRC
 violation and no setup, hold, recovery or removal slack is negative at either
@@ -176,8 +185,11 @@ queue and the holding set repair hold a second time after the clock tree
 (`unit_flow_jtg_sched_queue`, `unit_flow_jtg_sched_hold`).
 
 Every row below is measured by `make pnr PNR_UNIT=unit` and `make pnr-equiv
-PNR_UNIT=unit` on the RTL of 730ccdc, with the constraints that time the
-recovery and removal of each unit's asynchronous clears. Cells exclude fill
+PNR_UNIT=unit` on the RTL of ca53fbd, with the constraints that time the
+recovery and removal of each unit's asynchronous clears. Every unit meets
+every check at both corners and its routed netlist is proved equal to its
+RTL. Units whose logic is the same as in 730ccdc give the same figures as
+there. Cells exclude fill
 and tap cells, and are counted after layout, with the clock tree and the
 repair buffers. Clears counts the registers that `rst_ni` clears or sets
 asynchronously.
@@ -185,26 +197,26 @@ asynchronously.
 | Unit | Cells | Clears | Area (um2) | WC setup (ps) | WC hold (ps) | WC recovery (ps) | WC removal (ps) | BC setup (ps) | BC hold (ps) | BC recovery (ps) | BC removal (ps) | DRC | Unrouted | Routed netlist equal to RTL |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `jtg_builder` | 11,348 | 369 | 1,632 | 424.5 | 42.6 | 1,619.0 | 85.2 | 963.1 | 16.2 | 1,745.1 | 89.3 | 0 | 0 | proved |
-| `jtg_verifier` | 14,341 | 77 | 2,044 | 786.3 | 27.3 | 1,636.8 | 41.2 | 1,012.0 | 11.3 | 1,746.7 | 74.7 | 0 | 0 | proved |
+| `jtg_verifier` | 14,185 | 77 | 2,023 | 803.9 | 28.8 | 1,790.6 | 32.0 | 1,011.9 | 12.4 | 1,816.1 | 72.1 | 0 | 0 | proved |
 | `jtg_checker` | 28,920 | 701 | 5,495 | 779.0 | 30.8 | 1,700.5 | 50.1 | 1,571.9 | 25.5 | 1,785.4 | 65.6 | 0 | 0 | proved |
 | `jtg_slowpath` | 11,601 | 83 | 1,656 | 1,236.3 | 34.5 | 1,835.9 | 39.9 | 1,553.9 | 11.9 | 1,843.7 | 76.0 | 0 | 0 | proved |
-| `jtg_stats` | 63,385 | 990 | 17,741 | 461.0 | 42.4 | 728.6 | 298.4 | 964.1 | 17.7 | 1,309.7 | 188.3 | 0 | 0 | proved |
+| `jtg_stats` | 64,601 | 990 | 17,814 | 312.7 | 28.8 | 1,369.9 | 94.2 | 823.7 | 17.5 | 1,624.5 | 82.4 | 0 | 0 | proved |
 | `jtg_control` | 22,463 | 2,241 | 2,866 | 1,413.6 | 28.1 | 1,489.0 | 74.1 | 1,613.7 | 16.4 | 1,680.2 | 84.2 | 0 | 0 | proved |
 | `jtg_credit` | 7,355 | 682 | 886 | 713.6 | 45.8 | 1,547.6 | 106.8 | 892.4 | 12.4 | 1,697.2 | 110.0 | 0 | 0 | proved |
 | `jtg_timebase` | 6,009 | 1,282 | 878 | 666.1 | 56.7 | 1,589.1 | 64.8 | 1,292.0 | 13.4 | 1,711.3 | 89.9 | 0 | 0 | proved |
-| `jtg_sched_run` | 2,910 | 119 | 286 | 744.5 | 39.6 | 1,750.6 | 68.5 | 889.0 | 16.1 | 1,796.2 | 97.8 | 0 | 0 | proved |
+| `jtg_sched_run` | 2,913 | 121 | 286 | 740.8 | 38.9 | 1,745.7 | 66.7 | 890.0 | 17.4 | 1,792.0 | 97.0 | 0 | 0 | proved |
 | `jtg_sched_commit` | 26,843 | 13 | 3,895 | 549.3 | 37.7 | 1,863.6 | 46.4 | 805.8 | 17.6 | 1,862.8 | 69.6 | 0 | 0 | proved |
-| `jtg_sched_form` | 26,557 | 660 | 5,378 | 167.2 | 29.1 | 1,571.0 | 27.4 | 613.2 | 17.6 | 1,718.5 | 63.4 | 0 | 0 | proved |
-| `jtg_sched_table` | 4,950 | 268 | 556 | 144.9 | 66.7 | 1,664.9 | 54.9 | 624.7 | 15.9 | 1,751.6 | 89.2 | 0 | 0 | proved |
+| `jtg_sched_form` | 29,179 | 660 | 5,643 | 219.9 | 39.0 | 1,518.0 | 38.0 | 630.9 | 18.2 | 1,684.6 | 66.3 | 0 | 0 | proved |
+| `jtg_sched_table` | 6,658 | 268 | 757 | 126.1 | 66.8 | 1,747.2 | 71.8 | 615.9 | 13.5 | 1,790.2 | 95.5 | 0 | 0 | proved |
 | `jtg_sched_profile` | 10,760 | 132 | 2,899 | 434.2 | 26.9 | 1,813.9 | 50.6 | 735.6 | 17.3 | 1,825.5 | 84.9 | 0 | 0 | proved |
 | `jtg_sched_slip` | 1,585 | 5 | 650 | 517.2 | 75.6 | 1,849.4 | 78.5 | 1,433.7 | 15.4 | 1,839.0 | 99.9 | 0 | 0 | proved |
-| `jtg_sched_queue` | 2,248 | 238 | 273 | 862.4 | 66.1 | 1,735.0 | 89.5 | 956.3 | 16.5 | 1,784.5 | 106.8 | 0 | 0 | proved |
+| `jtg_sched_queue` | 2,234 | 240 | 275 | 833.9 | 69.4 | 1,748.5 | 66.0 | 942.0 | 17.8 | 1,789.9 | 96.3 | 0 | 0 | proved |
 | `jtg_sched_links` | 8,575 | 19 | 1,076 | 512.7 | 42.2 | 1,681.4 | 51.8 | 792.3 | 46.3 | 1,770.4 | 78.6 | 0 | 0 | proved |
 | `jtg_sched_order` | 80,403 | 198 | 8,468 | 616.9 | 45.6 | 1,568.2 | 91.2 | 1,270.3 | 45.8 | 1,719.9 | 87.4 | 0 | 0 | proved |
-| `jtg_sched_select` | 12,093 | 9 | 1,451 | 306.0 | 62.7 | 1,864.8 | 63.9 | 680.0 | 15.6 | 1,852.2 | 87.3 | 0 | 0 | proved |
-| `jtg_sched_hold` | 3,437 | 6 | 377 | 1,369.5 | 88.9 | 1,860.0 | 70.4 | 1,606.7 | 16.7 | 1,844.9 | 94.3 | 0 | 0 | proved |
+| `jtg_sched_select` | 12,460 | 9 | 1,484 | 308.7 | 63.5 | 1,886.5 | 36.4 | 682.0 | 13.8 | 1,866.4 | 68.3 | 0 | 0 | proved |
+| `jtg_sched_hold` | 3,442 | 6 | 381 | 1,367.7 | 72.3 | 1,856.7 | 73.4 | 1,605.1 | 16.4 | 1,843.7 | 95.0 | 0 | 0 | proved |
 | `jtg_sched_fields` | 13,251 | 192 | 1,969 | 183.8 | 29.5 | 1,831.5 | 40.7 | 617.0 | 22.2 | 1,836.9 | 73.5 | 0 | 0 | proved |
-| `jtg_sched_wheel` | 31,635 | 2,354 | 19,812 | 489.9 | 49.3 | 1,244.4 | 227.5 | 774.7 | 24.4 | 1,565.3 | 157.7 | 0 | 0 | proved |
+| `jtg_sched_wheel` | 32,366 | 2,355 | 19,930 | 79.7 | 47.3 | 1,405.0 | 149.2 | 590.1 | 21.5 | 1,632.6 | 119.0 | 0 | 0 | proved |
 
 The random gap logic (`jtg_sched_gap`) has no register of its own and is
 instantiated in the formation, so it is laid out as part of `jtg_sched_form`,
@@ -236,7 +248,7 @@ from `make synth`.
 | Line and branch coverage at least 90%, every cover point of the test plan hit, every exclusion used | 99.7% of lines (3,197 of 3,207), 99.1% of branches (1,181 of 1,192), 23 of 23 cover points, each of the 9 exclusion rules matching lines with coverage points | `make coverage` in `.ci/run` on 1a10f89, every case of its list (43 cases) |
 | RTL mutants killed by the named test | 30 of 32 killed, 2 proved equivalent (`verifier.01`, `sched.05`), none waived or open | `make mutants` in `.ci/run` on 1a10f89, every row |
 | Snapshot copy within 4,096 cycles | 177 cycles (2 ports, 256 flows) and 249 cycles (default), worst 1,959 at full load on one flow in the unit test | `make test` (`test_top_rx_snapshot`, `test_stats`) |
-| 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | met: +13.3 ps by the timing report and +6.2 ps by the estimate (see Synthesis below) | `make synth` on 730ccdc |
+| 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | missed: -423.9 ps by the timing report at the worst of 248 failing endpoints, met with +4.2 ps by the estimate (see Synthesis below and the known issues) | `make synth` on ca53fbd |
 
 ### Synthesis
 
@@ -250,34 +262,38 @@ positive estimate. `make synth-unit UNIT=x` synthesizes one unit as the top
 under the same constraints, so its ports get the chip's input and output
 budgets of 30 % of the cycle each.
 
-| Unit | Cells | Macros | Area (um2) | Slack, timing report (ps) | Slack, estimate (ps) | Worst path of the timing report | Slack in the whole design, timing report (ps), by `make synth` | Measured by |
+| Unit | Cells | Macros | Area (um2) | Slack, timing report (ps) | Slack, estimate (ps) | Worst path of the timing report | Slack in the whole design, timing report (ps), by `make synth` on ca53fbd | Measured by |
 |---|---|---|---|---|---|---|---|---|
-| `jtg_sched` | 313,437 | 126 | 76,726 | -94.6 | 37.5 | `u_select.sel_flow_o` to `u_order.eligible_next_o`, 42 levels | 13.3 | `make synth-unit UNIT=jtg_sched` |
-| `jtg_builder` | 9,471 | 0 | 1,461 | 188.9 | 272.4 | `desc_i` to `staged_due_ok_q`, 36 levels | 219.3 | `make synth-unit UNIT=jtg_builder` |
-| `jtg_verifier` | 12,298 | 0 | 1,842 | 505.3 | 149.2 | `in_cell_q` to `crc_q`, 22 levels | 283.6 | `make synth-unit UNIT=jtg_verifier` |
-| `jtg_timebase` | 3,751 | 0 | 691 | 315.3 | 451.8 | `arm_i` to `g_event[0].u_event.low_reached_q`, 22 levels | 254.5 | `make synth-unit UNIT=jtg_timebase` |
-| `jtg_credit` | 23,597 | 0 | 3,024 | 107.9 | 274.6 | `port_idle_i` to `g_port[7].u_port.drain_q`, 29 levels | 512.5 | `make synth-unit UNIT=jtg_credit` |
-| `jtg_control` | 39,960 | 0 | 5,426 | 793.2 | 123.6 | `u_axil.read_addr_q` to `u_axil.rdata_q`, 23 levels | 194.7 | `make synth-unit UNIT=jtg_control` |
-| `jtg_checker` | 9,761 | 14 | 5,049 | 66.7 | 74.0 | `u_slow_queue.head_q` to `u_slow_queue.stored_q`, 41 levels | 83.7 | `make synth-unit UNIT=jtg_checker` |
-| `jtg_slowpath` | 42,036 | 0 | 6,094 | 186.4 | 143.3 | `g_port[3].u_stage.read_pointer_q` to `move_record_q`, 32 levels | 477.2 | `make synth-unit UNIT=jtg_slowpath` |
-| `jtg_stats` | 52,738 | 58 | 24,154 | 102.5 | 8.3 | `rx_event_i` to `u_ports.snap_q[12]`, 29 levels | 175.5 | `make synth-unit UNIT=jtg_stats` |
+| `jtg_sched` | 313,437 | 126 | 76,726 | -94.6 | 37.5 | `u_select.sel_flow_o` to `u_order.eligible_next_o`, 42 levels | -423.9 | `make synth-unit UNIT=jtg_sched` on 730ccdc |
+| `jtg_builder` | 9,471 | 0 | 1,461 | 188.9 | 272.4 | `desc_i` to `staged_due_ok_q`, 36 levels | 246.2 | `make synth-unit UNIT=jtg_builder` on 730ccdc |
+| `jtg_verifier` | 12,298 | 0 | 1,842 | 505.3 | 149.2 | `in_cell_q` to `crc_q`, 22 levels | 374.6 | `make synth-unit UNIT=jtg_verifier` on 730ccdc |
+| `jtg_timebase` | 3,751 | 0 | 691 | 315.3 | 451.8 | `arm_i` to `g_event[0].u_event.low_reached_q`, 22 levels | 258.3 | `make synth-unit UNIT=jtg_timebase` on 730ccdc |
+| `jtg_credit` | 23,597 | 0 | 3,024 | 107.9 | 274.6 | `port_idle_i` to `g_port[7].u_port.drain_q`, 29 levels | 458.3 | `make synth-unit UNIT=jtg_credit` on 730ccdc |
+| `jtg_control` | 39,960 | 0 | 5,426 | 793.2 | 123.6 | `u_axil.read_addr_q` to `u_axil.rdata_q`, 23 levels | 137.9 | `make synth-unit UNIT=jtg_control` on 730ccdc |
+| `jtg_checker` | 9,761 | 14 | 5,049 | 66.7 | 74.0 | `u_slow_queue.head_q` to `u_slow_queue.stored_q`, 41 levels | 69.0 | `make synth-unit UNIT=jtg_checker` on 730ccdc |
+| `jtg_slowpath` | 42,036 | 0 | 6,094 | 186.4 | 143.3 | `g_port[3].u_stage.read_pointer_q` to `move_record_q`, 32 levels | 348.4 | `make synth-unit UNIT=jtg_slowpath` on 730ccdc |
+| `jtg_stats` | 52,738 | 58 | 24,154 | 102.5 | 8.3 | `rx_event_i` to `u_ports.snap_q[12]`, 29 levels | 231.3 | `make synth-unit UNIT=jtg_stats` on 730ccdc |
 
-Every row and the whole design's figures below come from the RTL of 730ccdc.
-The scheduler alone misses by the timing report on the path from the
-registered selection to the order stage's eligibility of the successor, which
-meets in the whole design (see the known issues). The whole design is measured
-by `make synth`, which writes the worst path ending in each unit to
-`build/synth/summary.txt` and `build/synth/timing_units.rpt`, and the worst
-20,000 failing endpoints to `build/synth/failing.rpt`.
+The unit rows come from `make synth-unit` on the RTL of 730ccdc, which was
+not re-run on ca53fbd. The scheduler alone missed there by the timing report
+on the path from the registered selection to the order stage's eligibility of
+the successor, which met in the whole design of 730ccdc. The column of the
+whole design and the figures below come from `make synth` on ca53fbd, which
+writes the worst path ending in each unit to `build/synth/summary.txt` and
+`build/synth/timing_units.rpt`, and the worst 20,000 failing endpoints to
+`build/synth/failing.rpt`. It ran with two threads (`SYNTH_THREADS=2`) and
+needed 17.3 GB. A run with the default four threads needed more than 20 GB,
+gave the same timing and failing endpoint reports, and was stopped for want
+of memory while it wrote its unit report.
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Cells | 3,265,178, of which 544,802 flip-flops | `make synth` |
-| Macros | 1,584 | `make synth` |
-| Area | 888,835 um2 | `make synth` |
-| Worst slack, timing report | +13.3 ps, the formation's ideal time (`u_form.f2_ideal_q`) to the ideal RAM's collision register (`u_form.ideal_collided_data_q`), 31 levels | `make synth` |
-| Worst slack, estimate | +6.2 ps, a statistics pipeline register (`u_flow.s2_hit1_q`) to the next stage (`u_flow.s3_result_q`) | `make synth` |
-| Failing endpoints of the timing report | none | `make synth` |
+| Cells | 3,450,583, of which 544,290 flip-flops | `make synth` on ca53fbd |
+| Macros | 1,584 | `make synth` on ca53fbd |
+| Area | 906,775 um2 | `make synth` on ca53fbd |
+| Worst slack, timing report | -423.9 ps, port 3's wheel, from the scanner's run cycle copy (`u_wheel.u_scan_slot.out_q`) through the 1,024-way read of the fine slots' live bits to `u_wheel.scan_live_q`, 13 levels | `make synth` on ca53fbd |
+| Worst slack, estimate | +4.2 ps, a statistics pipeline register (`u_flow.s2_hit1_q`) to the next stage (`u_flow.s3_result_q`) | `make synth` on ca53fbd |
+| Failing endpoints of the timing report | 248, every one in the flow schedulers of ports 1 to 4, total negative slack -45,244.8 ps (see the known issues) | `make synth` on ca53fbd |
 
 ### Netlist simulation
 
@@ -285,8 +301,10 @@ The synthesis netlist of the whole top at the smallest configuration runs the
 top-level test `BackToBack64` in the simulator in four states from X, with the
 PDK's cell models (`make netlist-test`). Every top-level test checks in a
 four-state run that the control outputs (every valid, ready and `irq_o`) are
-known from reset on. On the RTL of 730ccdc the netlist (559,636 cells)
-passes, control outputs included, in a simulation of 36 minutes.
+known from reset on. On the RTL of ca53fbd the netlist (567,904 cells)
+passes, control outputs included, in 923 s of simulation for 23,486 ns of
+simulated time. On 730ccdc the netlist had 559,636 cells and its simulation
+took 36 minutes.
 
 ## Known issues
 
