@@ -15,6 +15,15 @@ TRAFFIC_AFTER = 1500
 LENGTHS = (64, 64, 96, 128, 256)
 
 
+async def start_injection(test):
+    """Waits for the initialization and sets up the seeded stimulus, with credits echoed back."""
+    env = test.env
+    test.random = random.Random(test.SEED)
+    await test.wait_init()
+    echo_credits(test.bench, delay=8)
+    test.injector = Injector(test.bench, env.timebase, env.flows_per_port, seed=test.SEED)
+
+
 @pyuvm.test()
 class ClearDuringSnapshot(JtgTest):
     """A statistics clear while SNAP_BUSY is set is refused; one after the copy clears every live counter."""
@@ -46,10 +55,7 @@ class ClearDuringSnapshot(JtgTest):
         env = self.env
         regs = self.regs
         board = self.scoreboard
-        self.random = random.Random(self.SEED)
-        await self.wait_init()
-        echo_credits(self.bench, delay=8)
-        self.injector = Injector(self.bench, env.timebase, env.flows_per_port, seed=self.SEED)
+        await start_injection(self)
 
         snap_time = env.timebase.time(self.cycle + SNAP_LEAD)
         await regs.write64("SNAP_TIME_LO", snap_time)
@@ -136,10 +142,7 @@ class SnapshotFiringDuringAClear(JtgTest):
         env = self.env
         regs = self.regs
         board = self.scoreboard
-        self.random = random.Random(self.SEED)
-        await self.wait_init()
-        echo_credits(self.bench, delay=8)
-        self.injector = Injector(self.bench, env.timebase, env.flows_per_port, seed=self.SEED)
+        await start_injection(self)
 
         # counters to clear
         per_port = env.flows_per_port
