@@ -4,13 +4,14 @@
 #   stages DIR (inner stages, which guide the equivalence check)
 #   blackbox {MODULE ..} (left as instances: outputs timed from 0.4 of the
 #   period, inputs due at 0.6)
+#   estimate {NAME VALUE ..} (figures of set_layout_estimate)
 # The file list holds +incdir+DIR lines and one source path a line. Libraries
 # are read in the order given: the first sets the units, macros' come last.
 # Writes DIR/TOP.v, DIR/cells.rpt, DIR/timing.rpt, DIR/timing_units.rpt (the
 # worst path of each unit), DIR/failing.rpt (one line for each of the worst
 # 20,000 endpoints that miss), DIR/estimate.rpt and DIR/summary.txt.
 
-array set opt {defines {} params {} dont_use {} threads 1 blackbox {}}
+array set opt {defines {} params {} dont_use {} threads 1 blackbox {} estimate {}}
 array set opt $argv
 foreach key {top filelist sdc out libs} {
   if {![info exists opt($key)]} {
@@ -50,6 +51,7 @@ set_keep_registers
 read_rtl {*}$rtl_args $sources
 link_design $opt(top)
 read_sdc $opt(sdc)
+if {$opt(estimate) ne {}} { set_layout_estimate -figures $opt(estimate) }
 
 if {[info exists opt(stages)]} {
   synthesize -stages $opt(stages)

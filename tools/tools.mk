@@ -51,6 +51,14 @@ SYNTH_CMD = gatesyn $(TOOLS_DIR)/synth.tcl top $(or $(6),$(TOP)) filelist $(1) s
   dont_use '$(SYNTH_DONT_USE)' defines '$(4)' params '$(patsubst -G%,%,$(5))' \
   blackbox '$(SYNTH_BLACKBOX)'
 
+# Runs that are timed by synthesis alone (make synth, make synth-unit). The
+# timing report takes wires by fan-out and adds no buffer, so synthesis builds
+# the buffer trees of every net to 16 or more data pins itself instead of
+# leaving them to layout, and aims at paths 5 % shorter than the period, so
+# that the report keeps the margin that the optimizer's own estimate trades
+# for area. The layout runs leave buffering to the router's repair.
+SYNTH_TIMING_WORDS := estimate 'pin_trees 16 derate 0.05'
+
 # --- equivalence (netlist against RTL) ---------------------------------------
 # Proves the synthesis netlist equal to the RTL: writes the reference, the job
 # and runs the checker in $(2), with its inputs one folder below (in/), as the
