@@ -172,11 +172,12 @@ coverage:
 
 # The register-file macros are used in synthesis (JTG_ASAP7_MACROS).
 SYNTH_DEFINES ?= JTG_ASAP7_MACROS
-# $(1): top, $(2): folder, $(3): -G words
+# $(1): top, $(2): folder, $(3): -G words. These runs are timed by synthesis
+# alone and take the settings of SYNTH_TIMING_WORDS (tools.mk).
 synth_run = for lib in $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS); do test -f $$lib \
 	  || { echo "synth: no Liberty file $$lib (is FLOW_HOME set?)"; exit 1; }; done; \
 	rm -rf $(2); mkdir -p $(2); cd $(DESIGN_ROOT); \
-	$(call SYNTH_CMD,$(FILELIST),$(SDC),$(2),$(SYNTH_DEFINES),$(3),$(1)) \
+	$(call SYNTH_CMD,$(FILELIST),$(SDC),$(2),$(SYNTH_DEFINES),$(3),$(1)) $(SYNTH_TIMING_WORDS) \
 	  > $(2)/synth.log 2>&1 || { tail -n 40 $(2)/synth.log; exit 1; }; \
 	test -s $(2)/summary.txt || { echo "synth: no summary written"; exit 1; }; \
 	grep -Ev '^top ' $(2)/summary.txt | sed 's/^/synth: $(1): /'; \
