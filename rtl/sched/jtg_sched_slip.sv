@@ -34,6 +34,8 @@ module jtg_sched_slip
   } slip_word_t;
 
   localparam count_t CountMax = '1;
+  localparam int unsigned CopyBits = 8;
+  localparam int unsigned Copies = $bits(slip_word_t) / CopyBits;
 
   function automatic count_t saturate(cycle_t value);
     return (|value[CycleBits-1:SlipBits]) ? CountMax : value[SlipBits-1:0];
@@ -47,11 +49,12 @@ module jtg_sched_slip
   count_t update_slip_q;
   logic update_nonzero_q;
   logic collided_q;
+  logic [Copies-2:0] collided_copy_q;
+  logic [Copies-1:0] collided_select;
   slip_word_t collided_data_q;
   slip_word_t read_data;
   slip_word_t current;
   slip_word_t updated;
-  logic [SlipBits:0] sum_wide;
   logic table_pending_q;
   logic [FlowBits-1:0] table_flow_q;
   logic table_go;
@@ -109,6 +112,7 @@ module jtg_sched_slip
     update_slip_q    <= saturate(accept_slip_i);
     update_nonzero_q <= |accept_slip_i;
     collided_q       <= write && write_flow == read_flow;
+    collided_copy_q  <= {(Copies - 1) {write && write_flow == read_flow}};
     collided_data_q  <= write_data;
     if (table_i) begin
       table_flow_q <= table_flow_i;
@@ -118,20 +122,101 @@ module jtg_sched_slip
     end
   end
 
-  assign current = collided_q ? collided_data_q : read_data;
+  // Both sources of the word are updated and the collision copies pick one at the end, so the
+  // select and its fan-out stay out of the adders.
+  slip_word_t [1:0] source;
+  slip_word_t [1:0] source_updated;
+
+  assign source[0] = collided_data_q;
+  assign source[1] = read_data;
+
+  // Each field and the compare take a Kogge-Stone network whose nodes are kept, so synthesis
+  // cannot fold one back into a ripple chain: sum (0) and compare (1) as generate and
+  // propagate, the sent (2) and slipped (3) increments as the and of the bits below.
+  localparam int unsigned Levels = $clog2(SlipBits);
+  localparam int unsigned Networks = 4;
+
+  for (genvar side = 0; side < 2; side++) begin : g_source
+    logic [Networks-1:0][Levels:0][SlipBits-1:0] scan_generate;
+    logic [Networks-1:0][Levels:0][SlipBits-1:0] scan_propagate;
+    count_t sum_carry;
+    count_t sent_carry;
+    count_t slipped_carry;
+    logic unused_scan;
+
+    assign scan_generate[0][0]  = source[side].sum & update_slip_q;
+    assign scan_propagate[0][0] = source[side].sum ^ update_slip_q;
+    assign scan_generate[1][0]  = update_slip_q & ~source[side].largest;
+    assign scan_propagate[1][0] = ~(update_slip_q ^ source[side].largest);
+    assign scan_generate[2][0]  = '0;
+    assign scan_propagate[2][0] = source[side].sent;
+    assign scan_generate[3][0]  = '0;
+    assign scan_propagate[3][0] = source[side].slipped;
+
+    for (genvar network = 0; network < Networks; network++) begin : g_network
+      for (genvar level = 0; level < Levels; level++) begin : g_level
+        localparam int unsigned Span = 1 << level;
+
+        for (genvar position = 0; position < SlipBits; position++) begin : g_position
+          // the compare needs only the tree under its top bit
+          localparam bit Used = network != 1 || (SlipBits - 1 - position) % (2 * Span) == 0;
+          logic [1:0] node;
+
+          if (position < Span || !Used) begin : g_pass
+            assign node = {scan_generate[network][level][position],
+                           scan_propagate[network][level][position]};
+          end else if (network < 2) begin : g_carry
+            (* keep *) logic node_generate;
+            (* keep *) logic node_propagate;
+
+            assign node_generate = scan_generate[network][level][position]
+                | (scan_propagate[network][level][position]
+                & scan_generate[network][level][position-Span]);
+            assign node_propagate = scan_propagate[network][level][position]
+                & scan_propagate[network][level][position-Span];
+            assign node = {node_generate, node_propagate};
+          end else begin : g_all
+            (* keep *) logic node_propagate;
+
+            assign node_propagate = scan_propagate[network][level][position]
+                & scan_propagate[network][level][position-Span];
+            assign node = {1'b0, node_propagate};
+          end
+
+          assign {scan_generate[network][level+1][position],
+                  scan_propagate[network][level+1][position]} = node;
+        end
+      end
+    end
+
+    assign sum_carry     = scan_generate[0][Levels] << 1;
+    assign sent_carry    = (scan_propagate[2][Levels] << 1) | count_t'(1);
+    assign slipped_carry = ((scan_propagate[3][Levels] << 1) | count_t'(1))
+                           & {SlipBits{update_nonzero_q}};
+
+    // a carry out saturates
+    assign source_updated[side].slipped = (source[side].slipped ^ slipped_carry)
+        | {SlipBits{update_nonzero_q && scan_propagate[3][Levels][SlipBits-1]}};
+    assign source_updated[side].sum = (scan_propagate[0][0] ^ sum_carry)
+        | {SlipBits{scan_generate[0][Levels][SlipBits-1]}};
+    assign source_updated[side].largest = scan_generate[1][Levels][SlipBits-1] ? update_slip_q
+                                                                               : source[side].largest;
+    assign source_updated[side].sent = (source[side].sent ^ sent_carry)
+        | {SlipBits{scan_propagate[2][Levels][SlipBits-1]}};
+
+    // the networks' other outputs
+    assign unused_scan = ^{scan_generate, scan_propagate};
+  end
+
+  // collision select, each copy for one group of bits
+  assign collided_select = {collided_copy_q, collided_q};
 
   always_comb begin
-    updated = current;
-    if (update_nonzero_q && current.slipped != CountMax) begin
-      updated.slipped = current.slipped + 1'b1;
-    end
-    sum_wide = {1'b0, current.sum} + {1'b0, update_slip_q};
-    updated.sum = sum_wide[SlipBits] ? CountMax : sum_wide[SlipBits-1:0];
-    if (update_slip_q > current.largest) begin
-      updated.largest = update_slip_q;
-    end
-    if (current.sent != CountMax) begin
-      updated.sent = current.sent + 1'b1;
+    for (int bit_index = 0; bit_index < $bits(slip_word_t); bit_index++) begin
+      current[bit_index] = collided_select[bit_index/CopyBits] ? collided_data_q[bit_index]
+                                                               : read_data[bit_index];
+      updated[bit_index] = collided_select[bit_index/CopyBits] ? source_updated[0][bit_index]
+                                                               : source_updated[1][bit_index];
     end
   end
 
@@ -173,6 +258,7 @@ module jtg_sched_slip
   // first beats are at least two cycles apart
   `JTG_ASSERT(AcceptSpacing, accept_i |=> !accept_i)
   `JTG_ASSERT(TableNotBusy, table_i |-> !table_pending_q)
+  `JTG_ASSERT(CollidedCopies, collided_copy_q == {(Copies - 1) {collided_q}})
   `JTG_ASSERT(ZeroNotBusy, zero_i |-> !zero_pending_q || zero_go)
 
 endmodule
