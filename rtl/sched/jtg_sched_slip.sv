@@ -130,9 +130,10 @@ module jtg_sched_slip
   assign source[0] = collided_data_q;
   assign source[1] = read_data;
 
-  // Each field and the compare take a Kogge-Stone network whose nodes are kept, so synthesis
-  // cannot fold one back into a ripple chain: sum (0) and compare (1) as generate and
-  // propagate, the sent (2) and slipped (3) increments as the and of the bits below.
+  // One Kogge-Stone network for each field and the compare. The sum (0) and the compare (1)
+  // carry generate and propagate, the sent (2) and slipped (3) increments only the and of the
+  // bits below. The nodes are kept because synthesis would otherwise fold a network back into
+  // a ripple chain wherever its estimate shows time to spare.
   localparam int unsigned Levels = $clog2(SlipBits);
   localparam int unsigned Networks = 4;
 
