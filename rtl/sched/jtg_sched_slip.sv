@@ -138,72 +138,85 @@ module jtg_sched_slip
   localparam int unsigned Networks = 4;
 
   for (genvar side = 0; side < 2; side++) begin : g_source
-    logic [Networks-1:0][Levels:0][SlipBits-1:0] scan_generate;
-    logic [Networks-1:0][Levels:0][SlipBits-1:0] scan_propagate;
+    count_t [Networks-1:0] input_generate;
+    count_t [Networks-1:0] input_propagate;
+    count_t [Networks-1:0] scan_generate;
+    count_t [Networks-1:0] scan_propagate;
     count_t sum_carry;
     count_t sent_carry;
     count_t slipped_carry;
     logic unused_scan;
 
-    assign scan_generate[0][0]  = source[side].sum & update_slip_q;
-    assign scan_propagate[0][0] = source[side].sum ^ update_slip_q;
-    assign scan_generate[1][0]  = update_slip_q & ~source[side].largest;
-    assign scan_propagate[1][0] = ~(update_slip_q ^ source[side].largest);
-    assign scan_generate[2][0]  = '0;
-    assign scan_propagate[2][0] = source[side].sent;
-    assign scan_generate[3][0]  = '0;
-    assign scan_propagate[3][0] = source[side].slipped;
+    assign input_generate[0]  = source[side].sum & update_slip_q;
+    assign input_propagate[0] = source[side].sum ^ update_slip_q;
+    assign input_generate[1]  = update_slip_q & ~source[side].largest;
+    assign input_propagate[1] = ~(update_slip_q ^ source[side].largest);
+    assign input_generate[2]  = '0;
+    assign input_propagate[2] = source[side].sent;
+    assign input_generate[3]  = '0;
+    assign input_propagate[3] = source[side].slipped;
 
     for (genvar network = 0; network < Networks; network++) begin : g_network
       for (genvar level = 0; level < Levels; level++) begin : g_level
         localparam int unsigned Span = 1 << level;
 
+        count_t below_generate;
+        count_t below_propagate;
+        count_t level_generate;
+        count_t level_propagate;
+
+        if (level == 0) begin : g_first
+          assign below_generate  = input_generate[network];
+          assign below_propagate = input_propagate[network];
+        end else begin : g_next
+          assign below_generate  = g_level[level-1].level_generate;
+          assign below_propagate = g_level[level-1].level_propagate;
+        end
+
         for (genvar position = 0; position < SlipBits; position++) begin : g_position
           // the compare needs only the tree under its top bit
           localparam bit Used = network != 1 || (SlipBits - 1 - position) % (2 * Span) == 0;
-          logic [1:0] node;
 
           if (position < Span || !Used) begin : g_pass
-            assign node = {scan_generate[network][level][position],
-                           scan_propagate[network][level][position]};
+            assign level_generate[position]  = below_generate[position];
+            assign level_propagate[position] = below_propagate[position];
           end else if (network < 2) begin : g_carry
             (* keep *) logic node_generate;
             (* keep *) logic node_propagate;
 
-            assign node_generate = scan_generate[network][level][position]
-                | (scan_propagate[network][level][position]
-                & scan_generate[network][level][position-Span]);
-            assign node_propagate = scan_propagate[network][level][position]
-                & scan_propagate[network][level][position-Span];
-            assign node = {node_generate, node_propagate};
+            assign node_generate = below_generate[position]
+                | (below_propagate[position] & below_generate[position-Span]);
+            assign node_propagate = below_propagate[position] & below_propagate[position-Span];
+            assign level_generate[position]  = node_generate;
+            assign level_propagate[position] = node_propagate;
           end else begin : g_all
             (* keep *) logic node_propagate;
 
-            assign node_propagate = scan_propagate[network][level][position]
-                & scan_propagate[network][level][position-Span];
-            assign node = {1'b0, node_propagate};
+            assign node_propagate = below_propagate[position] & below_propagate[position-Span];
+            assign level_generate[position]  = below_generate[position];
+            assign level_propagate[position] = node_propagate;
           end
-
-          assign {scan_generate[network][level+1][position],
-                  scan_propagate[network][level+1][position]} = node;
         end
       end
+
+      assign scan_generate[network]  = g_level[Levels-1].level_generate;
+      assign scan_propagate[network] = g_level[Levels-1].level_propagate;
     end
 
-    assign sum_carry     = scan_generate[0][Levels] << 1;
-    assign sent_carry    = (scan_propagate[2][Levels] << 1) | count_t'(1);
-    assign slipped_carry = ((scan_propagate[3][Levels] << 1) | count_t'(1))
+    assign sum_carry     = scan_generate[0] << 1;
+    assign sent_carry    = (scan_propagate[2] << 1) | count_t'(1);
+    assign slipped_carry = ((scan_propagate[3] << 1) | count_t'(1))
                            & {SlipBits{update_nonzero_q}};
 
     // a carry out saturates
     assign source_updated[side].slipped = (source[side].slipped ^ slipped_carry)
-        | {SlipBits{update_nonzero_q && scan_propagate[3][Levels][SlipBits-1]}};
-    assign source_updated[side].sum = (scan_propagate[0][0] ^ sum_carry)
-        | {SlipBits{scan_generate[0][Levels][SlipBits-1]}};
-    assign source_updated[side].largest = scan_generate[1][Levels][SlipBits-1] ? update_slip_q
-                                                                               : source[side].largest;
+        | {SlipBits{update_nonzero_q && scan_propagate[3][SlipBits-1]}};
+    assign source_updated[side].sum = (input_propagate[0] ^ sum_carry)
+        | {SlipBits{scan_generate[0][SlipBits-1]}};
+    assign source_updated[side].largest = scan_generate[1][SlipBits-1] ? update_slip_q
+                                                                       : source[side].largest;
     assign source_updated[side].sent = (source[side].sent ^ sent_carry)
-        | {SlipBits{scan_propagate[2][Levels][SlipBits-1]}};
+        | {SlipBits{scan_propagate[2][SlipBits-1]}};
 
     // the networks' other outputs
     assign unused_scan = ^{scan_generate, scan_propagate};
