@@ -109,14 +109,93 @@ module jtg_sched_order
     return moved;
   endfunction
 
-  // The first slot cell is a sum in this cycle, so it is compared as one: the enabled cell
-  // without a commit, the successor with one. A paced successor can be eligible only at due
-  // now + 4, so it is compared as that value.
-  cycle_t successor_base;
-  cycle_t successor_step;
+  // The enabled cell is a sum in this cycle, so it is compared as one. The successor's delta
+  // comes from the array read late in the cycle, so each due x that the successor meets is
+  // taken less the committed due c from registers, and only a compare of the delta with the low
+  // bits of x - c follows the read. The upper bits of x - c are tested for zero against c and
+  // c + 1, and its sign is the compare of x with c. The results equal those of a sum compare
+  // modulo 2^48. A paced successor can be eligible only at due now + 4, so it is compared as
+  // that value.
+  localparam int unsigned TargetPopped = OrderItems;
+  localparam int unsigned TargetHorizon = OrderItems + 1;
+  localparam int unsigned Targets = OrderItems + 2;
+  localparam int unsigned UpperBits = CycleBits - 1 - DeltaBits;
 
-  assign successor_base = successor_paced_i ? horizon_next : commit_due_i;
-  assign successor_step = successor_paced_i ? '0 : cycle_t'(successor_delta_i);
+  localparam item_set_t SuccessorCompared = ~((item_set_t'(1) << ItemSuccessor) |
+                                               (item_set_t'(1) << ItemReplacement));
+
+  // delta >= low, from the carry out of delta - low
+  function automatic logic delta_covers(delta_t delta, delta_t low);
+    logic [DeltaBits:0] carry_generate;
+    logic [DeltaBits:0] carry_propagate;
+    carry_generate  = {delta & ~low, 1'b1};
+    carry_propagate = {delta ^ ~low, 1'b0};
+    for (int level = 0; level < $clog2(DeltaBits + 1); level++) begin
+      carry_generate  = carry_generate | (carry_propagate & (carry_generate << (1 << level)));
+      carry_propagate = carry_propagate & (carry_propagate << (1 << level));
+    end
+    return carry_generate[DeltaBits];
+  endfunction
+
+  logic [UpperBits-1:0] commit_upper;
+  logic [UpperBits-1:0] commit_upper_next;
+  logic [TargetPopped:0] successor_ahead_of;
+  logic [TargetPopped:0] successor_tie_of;
+  logic successor_reached;
+
+  assign commit_upper      = commit_due_i[CycleBits-2:DeltaBits];
+  assign commit_upper_next = commit_upper + 1'b1;
+
+  for (genvar target = 0; target < Targets; target++) begin : g_target
+    if (target == ItemSuccessor || target == ItemReplacement) begin : g_none
+      assign successor_ahead_of[target] = 1'b0;
+      assign successor_tie_of[target]   = 1'b0;
+    end else begin : g_compare
+      cycle_t target_due;
+      delta_t distance;
+      logic no_borrow;
+      logic upper_zero;
+      logic negative;
+      logic step_ahead;
+      logic step_tie;
+
+      if (target == TargetHorizon) begin : g_horizon_due
+        assign target_due = horizon_next;
+      end else if (target == TargetPopped) begin : g_popped_due
+        assign target_due = popped_due;
+      end else begin : g_item_due
+        assign target_due = due[target];
+      end
+
+      jtg_prefix_adder #(
+          .WIDTH(DeltaBits)
+      ) u_distance (
+          .a_i    (target_due[DeltaBits-1:0]),
+          .b_i    (~commit_due_i[DeltaBits-1:0]),
+          .carry_i(1'b1),
+          .sum_o  (distance),
+          .carry_o(no_borrow)
+      );
+
+      assign upper_zero = target_due[CycleBits-2:DeltaBits] ==
+          (no_borrow ? commit_upper : commit_upper_next);
+      assign negative = cycle_lt(target_due, commit_due_i);
+
+      // c + delta - x is delta - (x - c), whose sign differs from that of x - c only through
+      // the borrow out of the low bits when the upper bits are zero
+      assign step_ahead = !negative ^ (upper_zero && delta_covers(successor_delta_i, distance));
+      assign step_tie = upper_zero && !negative && successor_delta_i == distance;
+
+      if (target == TargetHorizon) begin : g_horizon
+        assign successor_reached = step_ahead || step_tie;
+      end else begin : g_due
+        assign successor_ahead_of[target] = successor_paced_i ?
+            cycle_lt(horizon_next, target_due) : step_ahead;
+        assign successor_tie_of[target] = successor_paced_i ?
+            horizon_next == target_due : step_tie;
+      end
+    end
+  end
 
   // compares of register values
   item_set_t [OrderItems-1:0] pair_ahead;
@@ -135,8 +214,6 @@ module jtg_sched_order
     popped_behind_raw = '0;
     enabled_ahead_raw = '0;
     enabled_behind_raw = '0;
-    successor_ahead_raw = '0;
-    successor_behind_raw = '0;
     for (int first = 0; first < OrderItems; first++) begin
       for (int second = first + 1; second < OrderItems; second++) begin
         if (first != ItemSuccessor && second != ItemSuccessor) begin
@@ -154,17 +231,16 @@ module jtg_sched_order
         enabled_ahead_raw[other] = sum_lt(enable_base_i, cycle_t'(enable_offset_i), due[other]);
         enabled_behind_raw[other] = !enabled_ahead_raw[other] &&
             !sum_eq(enable_base_i, cycle_t'(enable_offset_i), due[other]);
-        successor_ahead_raw[other] = sum_lt(successor_base, successor_step, due[other]);
-        successor_behind_raw[other] = !successor_ahead_raw[other] &&
-            !sum_eq(successor_base, successor_step, due[other]);
       end
     end
   end
 
-  assign successor_before_popped = sum_lt(successor_base, successor_step, popped_due);
-  assign popped_before_successor = !successor_before_popped && !sum_eq(
-      successor_base, successor_step, popped_due
-  );
+  assign successor_ahead_raw = successor_ahead_of[OrderItems-1:0];
+  assign successor_behind_raw = ~successor_ahead_of[OrderItems-1:0] &
+      ~successor_tie_of[OrderItems-1:0] & SuccessorCompared;
+  assign successor_before_popped = successor_ahead_of[TargetPopped];
+  assign popped_before_successor = !successor_ahead_of[TargetPopped] &&
+      !successor_tie_of[TargetPopped];
 
   // results with the placed cell in its entry, unpopped and after a pop
   item_set_t [OrderItems-1:0] kept_ahead;
@@ -255,8 +331,7 @@ module jtg_sched_order
     if (successor_paced_i) begin
       committed_next[ItemSuccessor] = cycle_le(paced_due_i, horizon_next);
     end else begin
-      committed_next[ItemSuccessor] = sum_lt(successor_base, successor_step, horizon_next) ||
-          sum_eq(successor_base, successor_step, horizon_next);
+      committed_next[ItemSuccessor] = successor_reached;
     end
   end
 
