@@ -116,6 +116,7 @@ module jtg_sched
   logic sel_valid;
   channel_t sel_channel;
   logic [FlowBits-1:0] sel_flow;
+  logic [FieldReads-1:0][FlowBits-1:0] sel_read_flow;
   cycle_t sel_due;
   logic [NumChannels-1:0] sel_wheel;
   logic [NumChannels-1:0] sel_late;
@@ -166,6 +167,7 @@ module jtg_sched
       .flush_i              (clear),
       .choose_i             (commit),
       .choose_flow_i        (sel_flow),
+      .choose_read_flow_i   (sel_read_flow),
       .choose_due_i         (sel_due),
       .free_beats_i         (free_beats_i),
       .stale_o              (stale),
@@ -519,6 +521,7 @@ module jtg_sched
       .sel_valid_o          (sel_valid),
       .sel_channel_o        (sel_channel),
       .sel_flow_o           (sel_flow),
+      .sel_read_flow_o      (sel_read_flow),
       .sel_due_o            (sel_due),
       .sel_wheel_o          (sel_wheel),
       .sel_late_o           (sel_late)

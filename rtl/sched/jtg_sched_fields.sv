@@ -13,8 +13,10 @@ module jtg_sched_fields
     input  logic         [     FlowBits-1:0] sweep_flow_i,
     input  logic                             start_i,
     input  logic         [BeatCountBits-1:0] free_beats_i,
-    // the selection's flow and due, and the flow whose profile number is read
+    // the selection's flow, its copies for the parts of the array read, its due, and the flow
+    // whose profile number is read
     input  logic         [     FlowBits-1:0] flow_i,
+    input  logic         [FieldReads-1:0][FlowBits-1:0] read_flow_i,
     input  cycle_t                           commit_due_i,
     input  logic         [     FlowBits-1:0] profile_flow_i,
     // flow write performed in this cycle
@@ -53,11 +55,33 @@ module jtg_sched_fields
   assign profile_hit = table_write_i && table_flow_i == profile_flow_i;
   assign write_hit   = write_i && forward_flow_i == flow_i;
 
+  // Each part of the array read takes its own copy of the flow register, so no register or
+  // decode net drives the whole array. Each half of the deltas is read with the low bits of its
+  // copy and gated by the top bit.
+  form_fields_t stored;
+  delta_t [1:0] stored_delta;
+
+  for (genvar part = 0; part < 2; part++) begin : g_delta_read
+    logic [FlowBits-1:0] flow;
+
+    assign flow = read_flow_i[FieldReadDelta+part];
+    assign stored_delta[part] = (flow[FlowBits-1] == 1'(part)) ?
+        fields_q[{1'(part), flow[FlowBits-2:0]}].delta : '0;
+  end
+
+  always_comb begin
+    stored.delta   = stored_delta[0] | stored_delta[1];
+    stored.beats   = fields_q[read_flow_i[FieldReadBeats]].beats;
+    stored.paced   = fields_q[read_flow_i[FieldReadBeats]].paced;
+    stored.half    = fields_q[read_flow_i[FieldReadHalf]].half;
+    stored.channel = fields_q[read_flow_i[FieldReadHalf]].channel;
+  end
+
   form_fields_t fields;
   logic [BeatCountBits-1:0] beats;
 
   always_comb begin
-    fields = write_hit ? write_fields_i : fields_q[flow_i];
+    fields = write_hit ? write_fields_i : stored;
     if (table_hit) begin
       fields.half    = table_half_i;
       fields.channel = table_channel_i;
@@ -77,7 +101,7 @@ module jtg_sched_fields
   cycle_t paced_base;
   cycle_t paced_upper_base;
   logic [BeatCountBits-1:0] paced_wait;
-  logic [6:0] paced_low;
+  logic [5:0] paced_low;
 
   jtg_run_cycle #(
       .FLOWS_PER_PORT(FLOWS_PER_PORT),
@@ -101,20 +125,40 @@ module jtg_sched_fields
 
   // The delta adds into the low bits of the committed due, and its carry picks the upper bits
   // or their increment, which is formed beside the array read.
-  logic [DeltaBits:0] due_low;
+  delta_t due_low;
+  logic due_carry;
   logic [CycleBits-DeltaBits-1:0] due_upper;
 
-  assign due_low = {1'b0, commit_due_i[DeltaBits-1:0]} + {1'b0, fields.delta};
-  assign due_upper = due_low[DeltaBits] ? commit_due_i[CycleBits-1:DeltaBits] + 1'b1 :
+  jtg_prefix_adder #(
+      .WIDTH(DeltaBits)
+  ) u_due_low (
+      .a_i    (commit_due_i[DeltaBits-1:0]),
+      .b_i    (fields.delta),
+      .carry_i(1'b0),
+      .sum_o  (due_low),
+      .carry_o(due_carry)
+  );
+
+  assign due_upper = due_carry ? commit_due_i[CycleBits-1:DeltaBits] + 1'b1 :
       commit_due_i[CycleBits-1:DeltaBits];
+
+  // The wait adds to the run cycle beside the read. The carry out of the low bits is then
+  // found as a compare of the beats with the distance to the next multiple of 64, which is
+  // shallower than the sum that gives the low bits.
+  logic [6:0] paced_start;
+  logic [6:0] paced_need;
+  logic paced_carry;
 
   always_comb begin
     paced_wait = (free_beats_i > BeatCountBits'(PlacementDelay)) ? free_beats_i :
         BeatCountBits'(PlacementDelay);
-    paced_low = {1'b0, paced_base[5:0]} + 7'(paced_wait) + 7'(beats);
-    paced_due_o = paced_low[6] ? {paced_upper_base[CycleBits-1:6], paced_low[5:0]} :
-        {paced_base[CycleBits-1:6], paced_low[5:0]};
-    due_o = fields.paced ? paced_due_o : {due_upper, due_low[DeltaBits-1:0]};
+    paced_start = {1'b0, paced_base[5:0]} + 7'(paced_wait);
+    paced_need = 7'd64 - paced_start;
+    paced_carry = paced_start[6] || 7'(beats) >= paced_need;
+    paced_low = paced_start[5:0] + 6'(beats);
+    paced_due_o = paced_carry ? {paced_upper_base[CycleBits-1:6], paced_low} :
+        {paced_base[CycleBits-1:6], paced_low};
+    due_o = fields.paced ? paced_due_o : {due_upper, due_low};
   end
 
   // a flow write takes the restarted xorshift half and the new channel
@@ -144,6 +188,7 @@ module jtg_sched_fields
   end
 
   `JTG_ASSERT(ForwardFlowCopy, write_i |-> forward_flow_i == write_flow_i)
+  `JTG_ASSERT(ReadFlowCopies, read_flow_i == {FieldReads{flow_i}})
   `JTG_ASSERT(PacedUpperInStep, paced_upper_base == paced_base + cycle_t'(64))
 
   // a formed cell has at least two beats, so a paced successor is due c + 4 or later

@@ -16,6 +16,7 @@ module jtg_sched_form
     // commit of this cycle
     input  logic                            choose_i,
     input  logic        [     FlowBits-1:0] choose_flow_i,
+    input  logic        [   FieldReads-1:0][FlowBits-1:0] choose_read_flow_i,
     input  cycle_t                          choose_due_i,
     input  logic        [BeatCountBits-1:0] free_beats_i,
     output logic                            stale_o,
@@ -292,6 +293,7 @@ module jtg_sched_form
       .start_i        (start_i),
       .free_beats_i   (free_beats_i),
       .flow_i         (choose_flow_i),
+      .read_flow_i    (choose_read_flow_i),
       .commit_due_i   (choose_due_i),
       .profile_flow_i (f0_profile_flow),
       .table_write_i  (table_write_go),

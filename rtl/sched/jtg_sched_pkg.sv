@@ -78,6 +78,13 @@ package jtg_sched_pkg;
     channel_t                 channel;
   } form_fields_t;
 
+  // copies of the selection's flow register, one for each part of the fields array read: the
+  // beats and paced bit, the deltas of each half of the flows, and the half and channel
+  localparam int unsigned FieldReadBeats = 0;
+  localparam int unsigned FieldReadDelta = 1;
+  localparam int unsigned FieldReadHalf = 3;
+  localparam int unsigned FieldReads = 4;
+
   // cell fields the builder needs besides flow, channel and due
   typedef struct packed {
     tag_t      tag;

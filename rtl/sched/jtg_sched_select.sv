@@ -63,6 +63,7 @@ module jtg_sched_select
     output logic                                               sel_valid_o,
     output channel_t                                           sel_channel_o,
     output logic      [      FlowBits-1:0]                     sel_flow_o,
+    output logic      [    FieldReads-1:0][      FlowBits-1:0] sel_read_flow_o,
     output cycle_t                                             sel_due_o,
     output logic      [   NumChannels-1:0]                     sel_wheel_o,
     output logic      [   NumChannels-1:0]                     sel_late_o
@@ -416,6 +417,7 @@ module jtg_sched_select
   always_ff @(posedge clk_i) begin
     sel_channel_o <= chosen_channel;
     sel_flow_o    <= chosen_flow;
+    sel_read_flow_o <= {FieldReads{chosen_flow}};
     sel_due_o     <= chosen_due;
     sel_wheel_o   <= winner & ~take_late;
     sel_late_o    <= winner & take_late;
@@ -423,6 +425,7 @@ module jtg_sched_select
   end
 
   `JTG_ASSERT(MoveOrderCopy, before_move_i == before_i)
+  `JTG_ASSERT(ReadFlowCopies, sel_read_flow_o == {FieldReads{sel_flow_o}})
   `JTG_ASSERT(WinnerOneHot, $onehot0(winner))
   `JTG_ASSERT(WinnerHasCreditOrStale,
               (winner & ~credit_next_ok_i & ~((take_late & late_stale) | (~take_late & wheel_stale_i)))
