@@ -110,12 +110,13 @@ module jtg_sched_order
   endfunction
 
   // The enabled cell is a sum in this cycle, so it is compared as one. The successor's delta
-  // comes from the array read late in the cycle, so each due x that the successor meets is
-  // taken less the committed due c from registers, and only a compare of the delta with the low
-  // bits of x - c follows the read. The upper bits of x - c are tested for zero against c and
-  // c + 1, and its sign is the compare of x with c. The results equal those of a sum compare
-  // modulo 2^48. A paced successor can be eligible only at due now + 4, so it is compared as
-  // that value.
+  // comes from the array read late in the cycle, and c + delta - x for each due x that the
+  // successor meets is split at the delta's width. From registers alone come the borrow of
+  // x - c out of the low bits, whether its upper bits are zero (upper x equal to upper c, or
+  // to upper c + 1 after a borrow) and its sign (x against c). After the read, one sum of the
+  // delta and the low bits of c is compared with the low bits of every x. The results equal
+  // those of a sum compare modulo 2^48. A paced successor can be eligible only at due now + 4,
+  // so it is compared as that value.
   localparam int unsigned TargetPopped = OrderItems;
   localparam int unsigned TargetHorizon = OrderItems + 1;
   localparam int unsigned Targets = OrderItems + 2;
@@ -124,12 +125,12 @@ module jtg_sched_order
   localparam item_set_t SuccessorCompared = ~((item_set_t'(1) << ItemSuccessor) |
                                                (item_set_t'(1) << ItemReplacement));
 
-  // delta >= low, from the carry out of delta - low
-  function automatic logic delta_covers(delta_t delta, delta_t low);
+  // a >= b, from the carry out of a - b
+  function automatic logic low_covers(delta_t a, delta_t b);
     logic [DeltaBits:0] carry_generate;
     logic [DeltaBits:0] carry_propagate;
-    carry_generate  = {delta & ~low, 1'b1};
-    carry_propagate = {delta ^ ~low, 1'b0};
+    carry_generate  = {a & ~b, 1'b1};
+    carry_propagate = {a ^ ~b, 1'b0};
     for (int level = 0; level < $clog2(DeltaBits + 1); level++) begin
       carry_generate  = carry_generate | (carry_propagate & (carry_generate << (1 << level)));
       carry_propagate = carry_propagate & (carry_propagate << (1 << level));
@@ -139,6 +140,8 @@ module jtg_sched_order
 
   logic [UpperBits-1:0] commit_upper;
   logic [UpperBits-1:0] commit_upper_next;
+  delta_t successor_low;
+  logic successor_carry;
   logic [TargetPopped:0] successor_ahead_of;
   logic [TargetPopped:0] successor_tie_of;
   logic successor_reached;
@@ -146,16 +149,27 @@ module jtg_sched_order
   assign commit_upper      = commit_due_i[CycleBits-2:DeltaBits];
   assign commit_upper_next = commit_upper + 1'b1;
 
+  jtg_prefix_adder #(
+      .WIDTH(DeltaBits)
+  ) u_successor_low (
+      .a_i    (commit_due_i[DeltaBits-1:0]),
+      .b_i    (successor_delta_i),
+      .carry_i(1'b0),
+      .sum_o  (successor_low),
+      .carry_o(successor_carry)
+  );
+
   for (genvar target = 0; target < Targets; target++) begin : g_target
     if (target == ItemSuccessor || target == ItemReplacement) begin : g_none
       assign successor_ahead_of[target] = 1'b0;
       assign successor_tie_of[target]   = 1'b0;
     end else begin : g_compare
       cycle_t target_due;
-      delta_t distance;
       logic no_borrow;
       logic upper_zero;
       logic negative;
+      logic low_reached;
+      logic reaches;
       logic step_ahead;
       logic step_tie;
 
@@ -167,24 +181,19 @@ module jtg_sched_order
         assign target_due = due[target];
       end
 
-      jtg_prefix_adder #(
-          .WIDTH(DeltaBits)
-      ) u_distance (
-          .a_i    (target_due[DeltaBits-1:0]),
-          .b_i    (~commit_due_i[DeltaBits-1:0]),
-          .carry_i(1'b1),
-          .sum_o  (distance),
-          .carry_o(no_borrow)
-      );
-
-      assign upper_zero = target_due[CycleBits-2:DeltaBits] ==
-          (no_borrow ? commit_upper : commit_upper_next);
+      // x - c from registers
+      assign no_borrow = low_covers(target_due[DeltaBits-1:0], commit_due_i[DeltaBits-1:0]);
+      assign upper_zero = no_borrow ? target_due[CycleBits-2:DeltaBits] == commit_upper :
+          target_due[CycleBits-2:DeltaBits] == commit_upper_next;
       assign negative = cycle_lt(target_due, commit_due_i);
 
-      // c + delta - x is delta - (x - c), whose sign differs from that of x - c only through
-      // the borrow out of the low bits when the upper bits are zero
-      assign step_ahead = !negative ^ (upper_zero && delta_covers(successor_delta_i, distance));
-      assign step_tie = upper_zero && !negative && successor_delta_i == distance;
+      // delta >= x - c on the low bits, and the sign of c + delta - x
+      assign low_reached = low_covers(successor_low, target_due[DeltaBits-1:0]);
+      assign reaches = no_borrow ? successor_carry || low_reached :
+          successor_carry && low_reached;
+      assign step_ahead = !negative ^ (upper_zero && reaches);
+      assign step_tie = upper_zero && !negative && successor_carry != no_borrow &&
+          successor_low == target_due[DeltaBits-1:0];
 
       if (target == TargetHorizon) begin : g_horizon
         assign successor_reached = step_ahead || step_tie;
