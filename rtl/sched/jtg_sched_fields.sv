@@ -142,20 +142,22 @@ module jtg_sched_fields
   assign due_upper = due_carry ? commit_due_i[CycleBits-1:DeltaBits] + 1'b1 :
       commit_due_i[CycleBits-1:DeltaBits];
 
-  // The wait adds to the run cycle beside the read. The carry out of the low bits is then
-  // found as a compare of the beats with the distance to the next multiple of 64, which is
-  // shallower than the sum that gives the low bits.
-  logic [6:0] paced_start;
+  // The carry out of the low bits is found beside their sum, as a compare of the beats with
+  // what the wait leaves to the next multiple of 64. That distance is negative when the wait
+  // alone carries.
+  logic [5:0] paced_start;
+  logic [6:0] paced_reach;
   logic [6:0] paced_need;
   logic paced_carry;
 
   always_comb begin
     paced_wait = (free_beats_i > BeatCountBits'(PlacementDelay)) ? free_beats_i :
         BeatCountBits'(PlacementDelay);
-    paced_start = {1'b0, paced_base[5:0]} + 7'(paced_wait);
-    paced_need = 7'd64 - paced_start;
-    paced_carry = paced_start[6] || 7'(beats) >= paced_need;
-    paced_low = paced_start[5:0] + 6'(beats);
+    paced_start = paced_base[5:0] + 6'(paced_wait);
+    paced_reach = 7'd64 - {1'b0, paced_base[5:0]};
+    paced_need = paced_reach - 7'(paced_wait);
+    paced_carry = paced_need[6] || 7'(beats) >= paced_need;
+    paced_low = paced_start + 6'(beats);
     paced_due_o = paced_carry ? {paced_upper_base[CycleBits-1:6], paced_low} :
         {paced_base[CycleBits-1:6], paced_low};
     due_o = fields.paced ? paced_due_o : {due_upper, due_low};
