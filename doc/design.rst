@@ -145,7 +145,8 @@ Pipeline
      - ``lt[i][k]`` (due of item ``i`` below due of item ``k``) for the 26 items,
        and per item the eligibility bits ``due <= now + 3`` and ``due <= now + 4``
      - 48-bit compare of two registers or of a register and a pick of
-       registers, or a three-operand compare of a sum of registers. The
+       registers, a three-operand compare of a sum of registers, or a 17-bit
+       compare of the flop array's delta plus a register with a register. The
        outcomes with and without a commit are compared in parallel and the
        commit picks one in front of each register
    * - select
@@ -533,10 +534,20 @@ The order bits and eligibility bits that result are those of the item values
 that the commit leaves, exactly as if the items had been formed after the
 commit, so every cycle of the choice stays the same.
 
-The successor's due is not yet a register in cycle ``t``. Its compares, and those
-of an enabled flow's first cell, are made as three-operand compares, a 3:2
-compressor on the two addends and the negated other due followed by the carry
-chain. Equality with a sum is found from the compressor outputs without a carry.
+The successor's due is not yet a register in cycle ``t``. The compares of an
+enabled flow's first cell are made as three-operand compares, a 3:2 compressor on
+the two addends and the negated other due followed by the carry chain. Equality
+with a sum is found from the compressor outputs without a carry. The successor's
+delta arrives from the flop array read late in the cycle, so its compares are
+split at the delta's 17 bits. For each due ``x`` that the successor meets, the
+borrow of ``x - D_j`` out of the low 17 bits, whether its upper bits are zero
+(those of ``x`` equal those of ``D_j``, or those of ``D_j`` plus one after a
+borrow) and its sign (``x`` against ``D_j``) come from registers. After the read,
+one sum of the delta and the low 17 bits of ``D_j`` is compared with the low 17
+bits of every ``x``. The sign of ``D_j + delta - x`` differs from the inverted
+sign of ``x - D_j`` only when the upper bits are zero and the delta reaches the
+low bits of the difference, so the order and equality bits are those of a
+three-operand compare, modulo 2^48.
 A credit-paced successor is due ``c + m`` with ``m >= 4`` (see Formation). Only
 ``m = 4`` can make it eligible two cycles later, so its compares use the register
 ``now + 4`` and its eligibility bit is ``m = 4``. The successor and the
@@ -545,8 +556,8 @@ replacement never exist together, so that one pair is not compared.
 Eligibility is registered twice per item, ``due <= t + 3`` (eligible in ``t + 1``)
 and ``due <= t + 4`` (eligible in ``t + 2``), against the registers ``now + 3`` and
 ``now + 4``, which count up with the run cycle. A tie sets neither order bit of a
-pair. For the successor, the equality found from the compressor outputs clears the
-other item's bit on a tie and completes the successor's eligibility test, so no
+pair. For the formation slot's first cell, the equality found beside its compare
+clears the other item's bit on a tie and completes its eligibility test, so no
 compare decides a tie. The select stage resolves ties from static facts: the wheel
 head wins a tie within its channel, an earlier placed holding entry wins within the
 holding set, every holding entry wins over the cell placed in the select cycle and
@@ -801,7 +812,11 @@ sequencer, else by a pending enable. Whether the commit takes place is known
 only late in the cycle, so no flop array read is addressed through it. The
 flop arrays are read with the registered selection's flow in every cycle, and
 the profile number array with the sequencer's flow register in the sequencer's
-slots and with the selection's flow otherwise. The enabled flow's restarted
+slots and with the selection's flow otherwise. The select stage registers four
+copies of the selection's flow beside it, and each addresses one part of the
+fields read: the beat count and paced flag, the deltas of the lower and of the
+upper half of the flows, and the xorshift half and channel. No register or
+decode net therefore drives the whole array. The enabled flow's restarted
 xorshift half, channel and profile number are registered by the flow write that
 enables it. No flow write is performed while an enable is pending, so these
 registers equal the entry. The run start takes its half and channel from the
@@ -841,7 +856,9 @@ performed at most four cycles after it is issued.
        banks), cell store, due store for a refill
      - ``D_{j+1} = D_j + delta``. Paced successor due
        ``c + max(2, free_beats) + B_j``, added on the low 6 bits with the upper
-       bits taken from ``now`` or from a registered ``now + 64``. Restarted
+       bits taken from ``now`` or from a registered ``now + 64``. The carry out
+       of the low bits is a compare of ``B_j`` with 64 less the wait and the
+       low bits of ``now``, formed beside the read. Restarted
        half of a start from its seed. Mode mux
      - mode as one flag per use, due, channel, half, spread ``B[39:24]``,
        profile bank in four copies, enabled flow's ``I_0``, start word
