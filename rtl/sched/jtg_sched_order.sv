@@ -112,11 +112,10 @@ module jtg_sched_order
   // The enabled cell is a sum in this cycle, so it is compared as one. The successor's delta
   // comes from the array read late in the cycle, and c + delta - x for each due x that the
   // successor meets is split at the delta's width. From registers alone come the borrow of
-  // x - c out of the low bits, whether its upper bits are zero (upper x equal to upper c, or
-  // to upper c + 1 after a borrow) and its sign (x against c). After the read, one sum of the
-  // delta and the low bits of c is compared with the low bits of every x. The results equal
-  // those of a sum compare modulo 2^48. A paced successor can be eligible only at due now + 4,
-  // so it is compared as that value.
+  // x - c out of the low bits, whether its upper bits are zero and its sign (x against c).
+  // After the read, one sum of the delta and the low bits of c is compared with the low bits
+  // of every x. The results equal those of a sum compare modulo 2^48. A paced successor can be
+  // eligible only at due now + 4, so it is compared as that value.
   localparam int unsigned TargetPopped = OrderItems;
   localparam int unsigned TargetHorizon = OrderItems + 1;
   localparam int unsigned Targets = OrderItems + 2;
@@ -138,16 +137,14 @@ module jtg_sched_order
     return carry_generate[DeltaBits];
   endfunction
 
-  logic [UpperBits-1:0] commit_upper;
-  logic [UpperBits-1:0] commit_upper_next;
+  logic [UpperBits-1:0] commit_upper_inverse;
   delta_t successor_low;
   logic successor_carry;
   logic [TargetPopped:0] successor_ahead_of;
   logic [TargetPopped:0] successor_tie_of;
   logic successor_reached;
 
-  assign commit_upper      = commit_due_i[CycleBits-2:DeltaBits];
-  assign commit_upper_next = commit_upper + 1'b1;
+  assign commit_upper_inverse = ~commit_due_i[CycleBits-2:DeltaBits];
 
   jtg_prefix_adder #(
       .WIDTH(DeltaBits)
@@ -166,6 +163,9 @@ module jtg_sched_order
     end else begin : g_compare
       cycle_t target_due;
       logic no_borrow;
+      logic [UpperBits-1:0] upper_half_sum;
+      logic [UpperBits-2:0] upper_carry;
+      logic upper_match;
       logic upper_zero;
       logic negative;
       logic low_reached;
@@ -183,8 +183,13 @@ module jtg_sched_order
 
       // x - c from registers
       assign no_borrow = low_covers(target_due[DeltaBits-1:0], commit_due_i[DeltaBits-1:0]);
-      assign upper_zero = no_borrow ? target_due[CycleBits-2:DeltaBits] == commit_upper :
-          target_due[CycleBits-2:DeltaBits] == commit_upper_next;
+      // Upper x + ~upper c + no_borrow is zero exactly when each bit's half sum equals the
+      // carry that the bit below gives on the way to zero, so no carry chain is needed and the
+      // borrow enters only at the lowest bit.
+      assign upper_half_sum = target_due[CycleBits-2:DeltaBits] ^ commit_upper_inverse;
+      assign upper_carry = target_due[CycleBits-3:DeltaBits] | commit_upper_inverse[UpperBits-2:0];
+      assign upper_match = upper_half_sum[UpperBits-1:1] == upper_carry;
+      assign upper_zero = upper_match && upper_half_sum[0] == no_borrow;
       assign negative = cycle_lt(target_due, commit_due_i);
 
       // delta >= x - c on the low bits, and the sign of c + delta - x
