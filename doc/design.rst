@@ -541,8 +541,9 @@ with a sum is found from the compressor outputs without a carry. The successor's
 delta arrives from the flop array read late in the cycle, so its compares are
 split at the delta's 17 bits. For each due ``x`` that the successor meets, the
 borrow of ``x - D_j`` out of the low 17 bits, whether its upper bits are zero
-(those of ``x`` equal those of ``D_j``, or those of ``D_j`` plus one after a
-borrow) and its sign (``x`` against ``D_j``) come from registers. After the read,
+and its sign (``x`` against ``D_j``) come from registers. The zero test needs no
+carry chain: each upper bit's half sum must equal the carry that the bit below
+gives on the way to zero, and the borrow enters only at the lowest bit. After the read,
 one sum of the delta and the low 17 bits of ``D_j`` is compared with the low 17
 bits of every ``x``. The sign of ``D_j + delta - x`` differs from the inverted
 sign of ``x - D_j`` only when the upper bits are zero and the delta reaches the
