@@ -109,14 +109,107 @@ module jtg_sched_order
     return moved;
   endfunction
 
-  // The first slot cell is a sum in this cycle, so it is compared as one: the enabled cell
-  // without a commit, the successor with one. A paced successor can be eligible only at due
-  // now + 4, so it is compared as that value.
-  cycle_t successor_base;
-  cycle_t successor_step;
+  // The enabled cell is a sum in this cycle, so it is compared as one. The successor's delta
+  // comes from the array read late in the cycle, and c + delta - x for each due x that the
+  // successor meets is split at the delta's width. From registers alone come the borrow of
+  // x - c out of the low bits, whether its upper bits are zero and its sign (x against c).
+  // After the read, one sum of the delta and the low bits of c is compared with the low bits
+  // of every x. The results equal those of a sum compare modulo 2^48. A paced successor can be
+  // eligible only at due now + 4, so it is compared as that value.
+  localparam int unsigned TargetPopped = OrderItems;
+  localparam int unsigned TargetHorizon = OrderItems + 1;
+  localparam int unsigned Targets = OrderItems + 2;
+  localparam int unsigned UpperBits = CycleBits - 1 - DeltaBits;
 
-  assign successor_base = successor_paced_i ? horizon_next : commit_due_i;
-  assign successor_step = successor_paced_i ? '0 : cycle_t'(successor_delta_i);
+  localparam item_set_t SuccessorCompared = ~((item_set_t'(1) << ItemSuccessor) |
+                                               (item_set_t'(1) << ItemReplacement));
+
+  // a >= b, from the carry out of a - b
+  function automatic logic low_covers(delta_t a, delta_t b);
+    logic [DeltaBits:0] carry_generate;
+    logic [DeltaBits:0] carry_propagate;
+    carry_generate  = {a & ~b, 1'b1};
+    carry_propagate = {a ^ ~b, 1'b0};
+    for (int level = 0; level < $clog2(DeltaBits + 1); level++) begin
+      carry_generate  = carry_generate | (carry_propagate & (carry_generate << (1 << level)));
+      carry_propagate = carry_propagate & (carry_propagate << (1 << level));
+    end
+    return carry_generate[DeltaBits];
+  endfunction
+
+  logic [UpperBits-1:0] commit_upper_inverse;
+  delta_t successor_low;
+  logic successor_carry;
+  logic [TargetPopped:0] successor_ahead_of;
+  logic [TargetPopped:0] successor_tie_of;
+  logic successor_reached;
+
+  assign commit_upper_inverse = ~commit_due_i[CycleBits-2:DeltaBits];
+
+  jtg_prefix_adder #(
+      .WIDTH(DeltaBits)
+  ) u_successor_low (
+      .a_i    (commit_due_i[DeltaBits-1:0]),
+      .b_i    (successor_delta_i),
+      .carry_i(1'b0),
+      .sum_o  (successor_low),
+      .carry_o(successor_carry)
+  );
+
+  for (genvar target = 0; target < Targets; target++) begin : g_target
+    if (target == ItemSuccessor || target == ItemReplacement) begin : g_none
+      assign successor_ahead_of[target] = 1'b0;
+      assign successor_tie_of[target]   = 1'b0;
+    end else begin : g_compare
+      cycle_t target_due;
+      logic no_borrow;
+      logic [UpperBits-1:0] upper_half_sum;
+      logic [UpperBits-2:0] upper_carry;
+      logic upper_match;
+      logic upper_zero;
+      logic negative;
+      logic low_reached;
+      logic reaches;
+      logic step_ahead;
+      logic step_tie;
+
+      if (target == TargetHorizon) begin : g_horizon_due
+        assign target_due = horizon_next;
+      end else if (target == TargetPopped) begin : g_popped_due
+        assign target_due = popped_due;
+      end else begin : g_item_due
+        assign target_due = due[target];
+      end
+
+      // x - c from registers
+      assign no_borrow = low_covers(target_due[DeltaBits-1:0], commit_due_i[DeltaBits-1:0]);
+      // Upper x + ~upper c + no_borrow is zero exactly when each bit's half sum equals the
+      // carry that the bit below gives on the way to zero, so no carry chain is needed and the
+      // borrow enters only at the lowest bit.
+      assign upper_half_sum = target_due[CycleBits-2:DeltaBits] ^ commit_upper_inverse;
+      assign upper_carry = target_due[CycleBits-3:DeltaBits] | commit_upper_inverse[UpperBits-2:0];
+      assign upper_match = upper_half_sum[UpperBits-1:1] == upper_carry;
+      assign upper_zero = upper_match && upper_half_sum[0] == no_borrow;
+      assign negative = cycle_lt(target_due, commit_due_i);
+
+      // delta >= x - c on the low bits, and the sign of c + delta - x
+      assign low_reached = low_covers(successor_low, target_due[DeltaBits-1:0]);
+      assign reaches = no_borrow ? successor_carry || low_reached :
+          successor_carry && low_reached;
+      assign step_ahead = !negative ^ (upper_zero && reaches);
+      assign step_tie = upper_zero && !negative && successor_carry != no_borrow &&
+          successor_low == target_due[DeltaBits-1:0];
+
+      if (target == TargetHorizon) begin : g_horizon
+        assign successor_reached = step_ahead || step_tie;
+      end else begin : g_due
+        assign successor_ahead_of[target] = successor_paced_i ?
+            cycle_lt(horizon_next, target_due) : step_ahead;
+        assign successor_tie_of[target] = successor_paced_i ?
+            horizon_next == target_due : step_tie;
+      end
+    end
+  end
 
   // compares of register values
   item_set_t [OrderItems-1:0] pair_ahead;
@@ -135,8 +228,6 @@ module jtg_sched_order
     popped_behind_raw = '0;
     enabled_ahead_raw = '0;
     enabled_behind_raw = '0;
-    successor_ahead_raw = '0;
-    successor_behind_raw = '0;
     for (int first = 0; first < OrderItems; first++) begin
       for (int second = first + 1; second < OrderItems; second++) begin
         if (first != ItemSuccessor && second != ItemSuccessor) begin
@@ -154,17 +245,16 @@ module jtg_sched_order
         enabled_ahead_raw[other] = sum_lt(enable_base_i, cycle_t'(enable_offset_i), due[other]);
         enabled_behind_raw[other] = !enabled_ahead_raw[other] &&
             !sum_eq(enable_base_i, cycle_t'(enable_offset_i), due[other]);
-        successor_ahead_raw[other] = sum_lt(successor_base, successor_step, due[other]);
-        successor_behind_raw[other] = !successor_ahead_raw[other] &&
-            !sum_eq(successor_base, successor_step, due[other]);
       end
     end
   end
 
-  assign successor_before_popped = sum_lt(successor_base, successor_step, popped_due);
-  assign popped_before_successor = !successor_before_popped && !sum_eq(
-      successor_base, successor_step, popped_due
-  );
+  assign successor_ahead_raw = successor_ahead_of[OrderItems-1:0];
+  assign successor_behind_raw = ~successor_ahead_of[OrderItems-1:0] &
+      ~successor_tie_of[OrderItems-1:0] & SuccessorCompared;
+  assign successor_before_popped = successor_ahead_of[TargetPopped];
+  assign popped_before_successor = !successor_ahead_of[TargetPopped] &&
+      !successor_tie_of[TargetPopped];
 
   // results with the placed cell in its entry, unpopped and after a pop
   item_set_t [OrderItems-1:0] kept_ahead;
@@ -255,8 +345,7 @@ module jtg_sched_order
     if (successor_paced_i) begin
       committed_next[ItemSuccessor] = cycle_le(paced_due_i, horizon_next);
     end else begin
-      committed_next[ItemSuccessor] = sum_lt(successor_base, successor_step, horizon_next) ||
-          sum_eq(successor_base, successor_step, horizon_next);
+      committed_next[ItemSuccessor] = successor_reached;
     end
   end
 
