@@ -54,8 +54,10 @@ module jtg_sched
   logic sweep_profiles;
   logic start;
   logic live;
+  logic commit_live;
   logic live_next;
   logic clear;
+  logic form_flush;
   logic flushing;
   logic start_busy;
   cycle_t run_cycle;
@@ -86,8 +88,10 @@ module jtg_sched
       .start_busy_i    (start_busy),
       .start_o         (start),
       .live_o          (live),
+      .commit_live_o   (commit_live),
       .live_next_o     (live_next),
       .clear_o         (clear),
+      .form_flush_o    (form_flush),
       .running_o       (running_o),
       .flushing_o      (flushing),
       .run_cycle_o     (run_cycle),
@@ -163,7 +167,7 @@ module jtg_sched
       .sweep_i              (sweep),
       .sweep_flow_i         (sweep_count[FlowBits-1:0]),
       .running_i            (live),
-      .flush_i              (clear),
+      .flush_i              (form_flush),
       .choose_i             (commit),
       .choose_flow_i        (sel_flow),
       .choose_due_i         (sel_due),
@@ -531,7 +535,7 @@ module jtg_sched
   ) u_commit (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .running_i         (live),
+      .running_i         (commit_live),
       .credit_ok_i       (credit_ok_i),
       .quiesce_i         (quiesce_i),
       .consume_valid_o   (consume_valid_o),

@@ -21,8 +21,10 @@ module jtg_sched_run
     input  logic                             start_busy_i,
     output logic                             start_o,
     output logic                             live_o,
+    output logic                             commit_live_o,
     output logic                             live_next_o,
     output logic                             clear_o,
+    output logic                             form_flush_o,
     output logic                             running_o,
     output logic                             flushing_o,
     output cycle_t                           run_cycle_o,
@@ -64,43 +66,73 @@ module jtg_sched_run
 
   // run state
   run_state_e state_q;
+  run_state_e state_d;
   logic [$clog2(FlushDrainCycles+1)-1:0] flush_count_q;
+  logic [$clog2(FlushDrainCycles+1)-1:0] flush_count_d;
   logic start;
-  logic live;
   logic idle_q;
+  logic stopped_q;
+  logic live_q;
+  logic clear_q;
+  logic form_flush_q;
+  logic commit_live_q;
+  logic running_q;
+  logic flushing_q;
 
-  assign start = events_i.start && state_q == RunIdle && init_done_i && !sweep;
-  assign live  = state_q == RunPlace || state_q == RunLive;
+  assign start = events_i.start && stopped_q && init_done_i && !sweep;
 
+  always_comb begin
+    state_d       = state_q;
+    flush_count_d = flush_count_q;
+    unique case (state_q)
+      RunIdle: begin
+        if (start) state_d = RunPlace;
+      end
+      RunPlace, RunLive: begin
+        if (events_i.stop) begin
+          state_d = RunFinish;
+        end else if (state_q == RunPlace && !start_busy_i) begin
+          state_d = RunLive;
+        end
+      end
+      RunFinish: begin
+        if (idle_q) begin
+          state_d       = RunFlush;
+          flush_count_d = '0;
+        end
+      end
+      default: begin
+        flush_count_d = flush_count_q + 1'b1;
+        if (flush_count_q == ($clog2(FlushDrainCycles + 1))'(FlushDrainCycles)) begin
+          state_d = RunIdle;
+        end
+      end
+    endcase
+  end
+
+  // The state decodes are registered from the next state, so their readers start at a flop. The
+  // formation and the commit stage take copies of their own.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q       <= RunIdle;
       flush_count_q <= '0;
+      stopped_q     <= 1'b1;
+      live_q        <= 1'b0;
+      commit_live_q <= 1'b0;
+      clear_q       <= 1'b0;
+      form_flush_q  <= 1'b0;
+      running_q     <= 1'b0;
+      flushing_q    <= 1'b0;
     end else begin
-      unique case (state_q)
-        RunIdle: begin
-          if (start) state_q <= RunPlace;
-        end
-        RunPlace, RunLive: begin
-          if (events_i.stop) begin
-            state_q <= RunFinish;
-          end else if (state_q == RunPlace && !start_busy_i) begin
-            state_q <= RunLive;
-          end
-        end
-        RunFinish: begin
-          if (idle_q) begin
-            state_q       <= RunFlush;
-            flush_count_q <= '0;
-          end
-        end
-        default: begin
-          flush_count_q <= flush_count_q + 1'b1;
-          if (flush_count_q == ($clog2(FlushDrainCycles + 1))'(FlushDrainCycles)) begin
-            state_q <= RunIdle;
-          end
-        end
-      endcase
+      state_q       <= state_d;
+      flush_count_q <= flush_count_d;
+      stopped_q     <= state_d == RunIdle;
+      live_q        <= state_d == RunPlace || state_d == RunLive;
+      commit_live_q <= state_d == RunPlace || state_d == RunLive;
+      clear_q       <= state_d == RunFinish || state_d == RunFlush;
+      form_flush_q  <= state_d == RunFinish || state_d == RunFlush;
+      running_q     <= state_d != RunIdle;
+      flushing_q    <= state_d == RunFlush;
     end
   end
 
@@ -124,12 +156,14 @@ module jtg_sched_run
       .count_o(run_cycle_o)
   );
 
-  assign start_o     = start;
-  assign live_o      = live;
-  assign live_next_o = start || (live && !events_i.stop);
-  assign clear_o     = state_q == RunFinish || state_q == RunFlush;
-  assign running_o   = state_q != RunIdle;
-  assign flushing_o  = state_q == RunFlush;
+  assign start_o         = start;
+  assign live_o          = live_q;
+  assign commit_live_o   = commit_live_q;
+  assign live_next_o     = start || (live_q && !events_i.stop);
+  assign clear_o         = clear_q;
+  assign form_flush_o    = form_flush_q;
+  assign running_o       = running_q;
+  assign flushing_o      = flushing_q;
 
   // the shadow refill after an apply is reported busy for NumProfiles cycles
   logic [ProfileBits:0] apply_count_q;
@@ -210,6 +244,13 @@ module jtg_sched_run
                     request_data[3*AxilDataBits-1:2*AxilDataBits+8], request_data[15:10]};
 
   `JTG_ASSERT(StartOnlyWhenIdle, start |-> state_q == RunIdle)
+  `JTG_ASSERT(StoppedDecoded, stopped_q == (state_q == RunIdle))
+  `JTG_ASSERT(LiveDecoded, live_q == (state_q == RunPlace || state_q == RunLive))
+  `JTG_ASSERT(CommitLiveCopy, commit_live_q == live_q)
+  `JTG_ASSERT(ClearDecoded, clear_q == (state_q == RunFinish || state_q == RunFlush))
+  `JTG_ASSERT(FormFlushCopy, form_flush_q == clear_q)
+  `JTG_ASSERT(RunningDecoded, running_q == (state_q != RunIdle))
+  `JTG_ASSERT(FlushingDecoded, flushing_q == (state_q == RunFlush))
   `JTG_ASSERT_KNOWN(StateKnown, state_q)
 
 endmodule
