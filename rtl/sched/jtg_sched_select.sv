@@ -192,14 +192,33 @@ module jtg_sched_select
   endfunction
 
   // The cell in F1 is placed only in the next cycle, so it is masked out of this cycle's
-  // movers. The order stage already gives it no eligible-now bit.
+  // movers. The order stage already gives it no eligible-now bit. The placed flag arrives late
+  // from the flush, so both searches run with and without the placed cell and the flag picks one.
+  localparam view_set_t PlacedBit = view_set_t'(1) << ViewPlaced;
+  localparam view_set_t FormingBit = view_set_t'(1) << ViewForming;
+
+  view_set_t now_absent;
+  view_set_t now_placed;
+  view_set_t next_absent;
+  view_set_t next_placed;
   hold_set_t mover;
   logic [NextItems-1:0] next_mover;
 
-  assign mover = hold_set_t'(holding_movers(
-      eligible_now & ~(view_set_t'(1) << ViewForming), move_ahead, hot_of, hold_older_i
-  ));
-  assign next_mover = holding_movers(eligible_next, move_ahead, hot_of, hold_older_i);
+  assign now_absent  = eligible_now & ~FormingBit & ~PlacedBit;
+  assign now_placed  = now_absent | (eligible_now_i[ItemForming] ? PlacedBit : '0);
+  assign next_absent = eligible_next & ~PlacedBit;
+  assign next_placed = next_absent | (eligible_next_i[ItemForming] ? PlacedBit : '0);
+
+  always_comb begin
+    if (placed_i) begin
+      mover      = hold_set_t'(holding_movers(now_placed, move_ahead, hot_of, hold_older_i));
+      next_mover = holding_movers(next_placed, move_ahead, hot_of, hold_older_i);
+    end else begin
+      mover      = hold_set_t'(holding_movers(now_absent, move_ahead, hot_of, hold_older_i));
+      next_mover = holding_movers(next_absent, move_ahead, hot_of, hold_older_i);
+    end
+  end
+
   assign move_item_o = mover;
 
   always_comb begin
