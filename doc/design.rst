@@ -598,6 +598,10 @@ The order between two channels' offers (step 4) is looked up for all four
 pairings of wheel head and late head beside step 3, and each channel's choice of
 head then picks one of the four results.
 
+The flag of the cell placed in ``s`` comes late, behind the clear. Both mover
+searches of step 1 therefore run once with that cell and once without it, and
+the flag picks one result.
+
 Stale flags
 ~~~~~~~~~~~
 
@@ -1376,6 +1380,10 @@ accepted in the finish state takes its slip and due test in its own run.
      - yes
      - for idle after ``FlushDrainCycles + 1`` (7) cycles
 
+The run unit registers the live, clear, ``RUNNING`` and ``FLUSHING`` flags from
+the next state, so every reader takes them from a flop. The formation's clear
+and the commit stage's live flag are copies of their own.
+
 A start event that fires in the finish or flush state is ignored, as the
 specification requires, and its arm bit clears as it fires. With ``tready`` high
 the finish ends by ``n + 16``. A cell committed in ``n`` waits at most for the 8
@@ -1576,7 +1584,9 @@ beside the choice between them, so neither a channel decode nor the head choice
 sits in front of the order lookup. The credit mask keeps its credited set and adds a
 drop bit per channel from the registered stale flags, picked by the head choice
 beside the same pick of the offer order, and the two sets are chosen between by
-whether the credited set is empty. The order stage's successor compares sit
+whether the credited set is empty. The placed cell's flag picks between mover
+searches made with and without that cell, and the run unit's live and clear
+flags are registered from the next run state. The order stage's successor compares sit
 behind the delta read of the selection's flow and its forward from F2, and the
 formation's successor due behind the same read. In ``make synth`` on 730ccdc
 every one of these paths met, and the worst path of the schedulers (+13.3
