@@ -862,12 +862,13 @@ performed at most four cycles after it is issued.
        The stored xorshift state advances once when the kind is random, and the
        new half is the upper half of the state advanced once more. Sequence
        increment, next burst position (on/off only), length clamp and beat
-       count
-     - F2 registers: due, gap, ideal, flow word, new fields (delta, half,
-       beats, paced, channel). Writes the cell store (tag, length, sequence)
+       count. Propagates and generates of ``I + G``
+     - F2 registers: due, ideal, terms of ``I + G``, flow word, new fields
+       (delta, half, beats, paced, channel). Writes the cell store (tag,
+       length, sequence)
    * - F2 ``c + 2``
      - F2 registers
-     - ``I_{j+2} = I + G``. Placement of the
+     - carries of ``I_{j+2} = I + G``. Placement of the
        successor (or replacement): holding set if ``due < now + 8``, else the
        wheel
      - writes: flow RAM (state), ideal RAM (``I`` of the new cell and of its
@@ -887,13 +888,22 @@ and select stages read in ``c + 1``.
 
 Synthesis builds an add operator as a ripple chain, which the wide sums of the
 formation cannot afford. The sums of the delta, ``A + P << 8``, the ramp step
-and its clamp compare, the burst compare and the low 40 bits of ``I + G`` are
-therefore parallel-prefix adders (``jtg_prefix_adder``). The upper 32 bits of
-``I + G`` are incremented in F1, and F2 picks them or ``I``'s own by the carry
-out of the low 40 bits.
-That carry would select 64 bits (the ideal RAM's write data and the collision
-register), so each quarter of the upper bits takes it from an adder of its own,
-fed by register copies of the low 40 bits of ``I`` and of ``G``.
+and its clamp compare, the burst compare, an enable's first due and the groups
+of ``I + G`` are therefore parallel-prefix adders (``jtg_prefix_adder``).
+
+``I + G`` is split between F1 and F2, so that F2 holds no wide sum. F1
+registers the propagate and generate of each of the low 40 bits and of each
+group of 8 bits, and increments the upper 32 bits. F2 resolves the carries,
+each of which passes at most the five groups and the bits of one group, and
+picks the incremented upper bits or ``I``'s own by the carry out of the low 40
+bits. Each quarter of the upper bits takes that carry from a register copy of
+the group terms of its own. The collision register of the ideal RAM has a
+second set of copies, so its data is formed apart from the RAM's write data,
+which loads every bank of the RAM.
+
+F2's due has a register copy for the wheel and one for the compare with the
+placement horizon. The holding set, the order and select stages and the due
+store take the due register itself.
 
 The ramp state in the flow word is the gap ``G_k`` of the flow's last ramp
 cell, and F1 steps it with the ``STEP`` and ``B`` of the record it reads. Both

@@ -150,6 +150,7 @@ module jtg_sched
   channel_t place_channel;
   logic [NumChannels-1:0] place_channel_hot;
   cycle_t place_due;
+  cycle_t place_wheel_due;
   logic zero_slip;
   logic [FlowBits-1:0] zero_slip_flow;
   logic [StaleReads-1:0][FlowBits-1:0] stale_read_flow;
@@ -198,6 +199,7 @@ module jtg_sched
       .place_channel_o      (place_channel),
       .place_channel_hot_o  (place_channel_hot),
       .place_due_o          (place_due),
+      .place_wheel_due_o    (place_wheel_due),
       .table_i              (table_flow),
       .table_write_i        (table_req_i.write),
       .table_flow_i         (table_req_i.index[FlowBits-1:0]),
@@ -287,7 +289,7 @@ module jtg_sched
       .place_i        (place_wheel),
       .place_flow_i   (place_flow),
       .place_channel_i(place_channel),
-      .place_due_i    (place_due),
+      .place_due_i    (place_wheel_due),
       .merge_valid_o  (merge_valid),
       .merge_head_o   (merge_head),
       .merge_second_o (merge_second),

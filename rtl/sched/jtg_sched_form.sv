@@ -55,6 +55,7 @@ module jtg_sched_form
     output channel_t                        place_channel_o,
     output logic        [  NumChannels-1:0] place_channel_hot_o,
     output cycle_t                          place_due_o,
+    output cycle_t                          place_wheel_due_o,
     // transmit flow table
     input  logic                            table_i,
     input  logic                            table_write_i,
@@ -223,6 +224,7 @@ module jtg_sched_form
   flow_word_t flow_collided_data_q;
   logic ideal_collided_q;
   ideal_word_t ideal_collided_data_q;
+  ideal_t f2_collided_successor;
   flow_word_t start_word;
   logic [FlowBits-1:0] read_flow;
   logic flow_collided;
@@ -257,7 +259,7 @@ module jtg_sched_form
     flow_collided_q       <= flow_write && flow_collided;
     flow_collided_data_q  <= flow_write_data;
     ideal_collided_q      <= ideal_write && ideal_collided;
-    ideal_collided_data_q <= ideal_write_data;
+    ideal_collided_data_q <= '{current: ideal_write_data.current, successor: f2_collided_successor};
     table_collided_q      <= flow_write && flow_write_addr == table_flow;
   end
 
@@ -363,6 +365,20 @@ module jtg_sched_form
 
   assign f0_next = choose_i && !stale_o;
 
+  // first due of the pending enable
+  cycle_t f0_enable_due;
+  logic unused_enable_carry;
+
+  jtg_prefix_adder #(
+      .WIDTH(CycleBits)
+  ) u_enable_due (
+      .a_i    (enable_base_o),
+      .b_i    (cycle_t'(enable_offset_o)),
+      .carry_i(1'b0),
+      .sum_o  (f0_enable_due),
+      .carry_o(unused_enable_carry)
+  );
+
   always_comb begin
     f0_enabled = 1'b1;
     if (choose_i) begin
@@ -394,7 +410,7 @@ module jtg_sched_form
     f1_flow_q <= choose_i ? choose_flow_i : start_slot ? start_slot_flow : enable_flow;
     f1_due_q <= stale_o ? choose_due_i : f0_next_due;
     f1_paced_q <= f0_paced && f0_next;
-    f1_enable_due_q <= enable_base_o + cycle_t'(enable_offset_o);
+    f1_enable_due_q <= f0_enable_due;
     f1_channel_q <= f0_channel_picked;
     f1_channel_hot_q <= NumChannels'(1) << f0_channel_picked;
     f1_half_q <= f0_half_picked;
@@ -503,21 +519,56 @@ module jtg_sched_form
     f1_channel_hot    = f1_start_channel_q ? NumChannels'(1) << f1_setup.channel : f1_channel_hot_q;
   end
 
-  // F2: placement, ideal times and the write-back
+  // Low 40 bits of I + G as the bit and group propagates and generates, so F2 only resolves
+  // the carries. F2 takes the group terms from register copies, one set for each quarter of the
+  // upper bits of the RAM's write data and another for the collision register, and so no carry
+  // of F2 has a wide load or passes more than one group of bits.
   localparam int unsigned SuccessorCopies = 4;
   localparam int unsigned UpperBits = IdealBits - GapBits;
   localparam int unsigned UpperPart = UpperBits / SuccessorCopies;
+  localparam int unsigned GroupBits = 8;
+  localparam int unsigned Groups = GapBits / GroupBits;
 
+  gap_t f1_successor_propagate;
+  gap_t f1_successor_generate;
+  logic [Groups-1:0] f1_group_propagate;
+  logic [Groups-1:0] f1_group_generate;
+
+  assign f1_successor_propagate = f1_ideal[GapBits-1:0] ^ f1_gap;
+  assign f1_successor_generate  = f1_ideal[GapBits-1:0] & f1_gap;
+
+  for (genvar group = 0; group < Groups; group++) begin : g_group
+    logic [GroupBits-1:0] unused_sum;
+
+    assign f1_group_propagate[group] = &f1_successor_propagate[group*GroupBits+:GroupBits];
+
+    jtg_prefix_adder #(
+        .WIDTH(GroupBits)
+    ) u_group (
+        .a_i    (f1_ideal[group*GroupBits+:GroupBits]),
+        .b_i    (f1_gap[group*GroupBits+:GroupBits]),
+        .carry_i(1'b0),
+        .sum_o  (unused_sum),
+        .carry_o(f1_group_generate[group])
+    );
+  end
+
+  // F2: placement, ideal times and the write-back
   logic f2_start_q;
   channel_t f2_channel_q;
   logic [NumChannels-1:0] f2_channel_hot_q;
   cycle_t f2_due_q;
+  cycle_t f2_wheel_due_q;
+  cycle_t f2_horizon_due_q;
   flow_word_t f2_flow_word_q;
   ideal_t f2_ideal_q;
   logic [IdealBits-GapBits-1:0] f2_ideal_upper_q;
-  gap_t f2_gap_q;
-  gap_t [SuccessorCopies-1:1] f2_copy_ideal_q;
-  gap_t [SuccessorCopies-1:1] f2_copy_gap_q;
+  gap_t f2_successor_propagate_q;
+  gap_t f2_successor_generate_q;
+  logic [SuccessorCopies-1:0][Groups-1:0] f2_group_propagate_q;
+  logic [SuccessorCopies-1:0][Groups-1:0] f2_group_generate_q;
+  logic [SuccessorCopies-1:0][Groups-1:0] f2_collided_group_propagate_q;
+  logic [SuccessorCopies-1:0][Groups-1:0] f2_collided_group_generate_q;
   logic f2_kill_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -535,6 +586,8 @@ module jtg_sched_form
     f2_channel_q                        <= f1_fields.channel;
     f2_channel_hot_q                    <= f1_channel_hot;
     f2_due_q                            <= f1_due;
+    f2_wheel_due_q                      <= f1_due;
+    f2_horizon_due_q                    <= f1_due;
     f2_flow_word_q.setup                <= f1_setup;
     f2_flow_word_q.state.ramp_restart   <= profile_i.kind != ProfileRamp;
     f2_flow_word_q.state.next_seq       <= f1_next_seq;
@@ -543,12 +596,15 @@ module jtg_sched_form
     f2_flow_word_q.state.xorshift       <= f1_xorshift;
     f2_ideal_q                          <= f1_ideal;
     f2_ideal_upper_q                    <= f1_ideal[IdealBits-1:GapBits] + 1'b1;
-    f2_gap_q                            <= f1_gap;
+    f2_successor_propagate_q            <= f1_successor_propagate;
+    f2_successor_generate_q             <= f1_successor_generate;
     f2_kill_q                           <= table_write_go && table_flow == f1_flow_q;
     f2_fields_q                         <= f1_fields;
-    for (int copy = 1; copy < SuccessorCopies; copy++) begin
-      f2_copy_ideal_q[copy] <= f1_ideal[GapBits-1:0];
-      f2_copy_gap_q[copy]   <= f1_gap;
+    for (int copy = 0; copy < SuccessorCopies; copy++) begin
+      f2_group_propagate_q[copy]          <= f1_group_propagate;
+      f2_group_generate_q[copy]           <= f1_group_generate;
+      f2_collided_group_propagate_q[copy] <= f1_group_propagate;
+      f2_collided_group_generate_q[copy]  <= f1_group_generate;
     end
   end
 
@@ -567,7 +623,7 @@ module jtg_sched_form
       .count_o(place_horizon)
   );
 
-  assign place_far           = f2_start_q || !cycle_lt(f2_due_q, place_horizon);
+  assign place_far           = f2_start_q || !cycle_lt(f2_horizon_due_q, place_horizon);
   assign place_o             = f2_valid_q && !flush_i;
   assign place_wheel_o       = place_o && place_far;
   assign place_hold_o        = place_o && !place_far;
@@ -576,6 +632,7 @@ module jtg_sched_form
   assign place_channel_o     = f2_channel_q;
   assign place_channel_hot_o = f2_channel_hot_q;
   assign place_due_o         = f2_due_q;
+  assign place_wheel_due_o   = f2_wheel_due_q;
 
   // A flow write to the flow in F2 goes first and drops its write-back, because that cell was
   // formed from the old entry and is stale. The fields array still takes its delta, beats and
@@ -604,45 +661,60 @@ module jtg_sched_form
   assign ideal_write_addr         = f2_flow_q;
   assign ideal_write_data.current = f2_ideal_q;
 
-  // The upper part of I + G was incremented in F1, and the carry out of the gap's bits picks it.
-  // That carry would select every upper bit of the RAM's write data and of the collision
-  // register, so each part of the upper bits takes it from an adder of its own, fed by register
-  // copies that synthesis keeps apart.
+  // I + G from the F1 terms: the low bits and a carry out for each quarter of the upper bits,
+  // whose increment was formed in F1
+  function automatic gap_t successor_low(gap_t propagate, gap_t generate_bits,
+                                         logic [Groups-1:0] group_propagate,
+                                         logic [Groups-1:0] group_generate);
+    logic group_carry;
+    logic carry;
+    group_carry = 1'b0;
+    for (int group = 0; group < Groups; group++) begin
+      carry = group_carry;
+      for (int bit_index = group * GroupBits; bit_index < (group + 1) * GroupBits; bit_index++) begin
+        successor_low[bit_index] = propagate[bit_index] ^ carry;
+        carry = generate_bits[bit_index] | (propagate[bit_index] & carry);
+      end
+      group_carry = group_generate[group] | (group_propagate[group] & group_carry);
+    end
+  endfunction
+
+  function automatic logic successor_carry(logic [Groups-1:0] group_propagate,
+                                           logic [Groups-1:0] group_generate);
+    successor_carry = 1'b0;
+    for (int group = 0; group < Groups; group++) begin
+      successor_carry = group_generate[group] | (group_propagate[group] & successor_carry);
+    end
+  endfunction
+
   gap_t f2_successor_low;
+  gap_t f2_collided_low;
   logic [SuccessorCopies-1:0] f2_successor_carry;
+  logic [SuccessorCopies-1:0] f2_collided_carry;
   logic [UpperBits-1:0] f2_successor_upper;
-
-  jtg_prefix_adder #(
-      .WIDTH(GapBits)
-  ) u_successor (
-      .a_i    (f2_ideal_q[GapBits-1:0]),
-      .b_i    (f2_gap_q),
-      .carry_i(1'b0),
-      .sum_o  (f2_successor_low),
-      .carry_o(f2_successor_carry[0])
-  );
-
-  for (genvar copy = 1; copy < SuccessorCopies; copy++) begin : g_carry
-    gap_t unused_sum;
-
-    jtg_prefix_adder #(
-        .WIDTH(GapBits)
-    ) u_carry (
-        .a_i    (f2_copy_ideal_q[copy]),
-        .b_i    (f2_copy_gap_q[copy]),
-        .carry_i(1'b0),
-        .sum_o  (unused_sum),
-        .carry_o(f2_successor_carry[copy])
-    );
-  end
+  logic [UpperBits-1:0] f2_collided_upper;
 
   always_comb begin
+    f2_successor_low = successor_low(f2_successor_propagate_q, f2_successor_generate_q,
+                                     f2_group_propagate_q[0], f2_group_generate_q[0]);
+    f2_collided_low = successor_low(f2_successor_propagate_q, f2_successor_generate_q,
+                                    f2_collided_group_propagate_q[0],
+                                    f2_collided_group_generate_q[0]);
+    for (int copy = 0; copy < SuccessorCopies; copy++) begin
+      f2_successor_carry[copy] = successor_carry(f2_group_propagate_q[copy],
+                                                 f2_group_generate_q[copy]);
+      f2_collided_carry[copy] = successor_carry(f2_collided_group_propagate_q[copy],
+                                                f2_collided_group_generate_q[copy]);
+    end
     for (int bit_index = 0; bit_index < UpperBits; bit_index++) begin
       f2_successor_upper[bit_index] = f2_successor_carry[bit_index/UpperPart] ?
+          f2_ideal_upper_q[bit_index] : f2_ideal_q[GapBits+bit_index];
+      f2_collided_upper[bit_index] = f2_collided_carry[bit_index/UpperPart] ?
           f2_ideal_upper_q[bit_index] : f2_ideal_q[GapBits+bit_index];
     end
   end
 
+  assign f2_collided_successor = {f2_collided_upper, f2_collided_low};
   assign ideal_write_data.successor = {f2_successor_upper, f2_successor_low};
 
   `JTG_ASSERT(StartReadsAlone, start_read |-> !f0_read)
@@ -652,7 +724,15 @@ module jtg_sched_form
   `JTG_ASSERT(CommitNotInF1, choose_i && f1_valid_q |-> f1_flow_q != choose_flow_i)
   `JTG_ASSERT(FormingChannelHot, f1_valid_q |-> f1_channel_hot_q == NumChannels'(1) << f1_channel_q)
   `JTG_ASSERT(PlaceChannelHot, f2_valid_q |-> f2_channel_hot_q == NumChannels'(1) << f2_channel_q)
-  `JTG_ASSERT(SuccessorCarryCopies, f2_valid_q |-> &f2_successor_carry || !(|f2_successor_carry))
+  `JTG_ASSERT(SuccessorGroupCopies,
+              f2_group_propagate_q == {SuccessorCopies{f2_group_propagate_q[0]}} &&
+              f2_group_generate_q == {SuccessorCopies{f2_group_generate_q[0]}})
+  `JTG_ASSERT(CollidedGroupCopies,
+              f2_collided_group_propagate_q == f2_group_propagate_q &&
+              f2_collided_group_generate_q == f2_group_generate_q)
+  `JTG_ASSERT(CollidedSuccessor, f2_collided_successor == ideal_write_data.successor)
+  `JTG_ASSERT(WheelDueCopy, f2_wheel_due_q == f2_due_q)
+  `JTG_ASSERT(HorizonDueCopy, f2_horizon_due_q == f2_due_q)
   `JTG_ASSERT(DeltaInRange, f1_valid_q |-> f1_delta <= delta_t'(1 << GapIntBits))
 
 endmodule
