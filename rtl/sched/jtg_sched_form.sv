@@ -519,10 +519,10 @@ module jtg_sched_form
     f1_channel_hot    = f1_start_channel_q ? NumChannels'(1) << f1_setup.channel : f1_channel_hot_q;
   end
 
-  // Low 40 bits of I + G as the bit and group propagates and generates, so F2 only resolves
-  // the carries. F2 takes the group terms from register copies, one set for each quarter of the
-  // upper bits of the RAM's write data and another for the collision register, and so no carry
-  // of F2 has a wide load or passes more than one group of bits.
+  // The low 40 bits of I + G leave F1 as bit and group propagates and generates, so F2 only
+  // resolves carries. The group terms have a register copy for each quarter of the upper bits
+  // of the RAM's write data and another set for the collision register, to keep each carry's
+  // load small.
   localparam int unsigned SuccessorCopies = 4;
   localparam int unsigned UpperBits = IdealBits - GapBits;
   localparam int unsigned UpperPart = UpperBits / SuccessorCopies;
