@@ -73,7 +73,7 @@ assertions.
    * - wheel
      - scan slot
      - ``now + 6``
-     - scan address, scan range, live bit of the scanned slot, merge due
+     - scan address, scan range, merge due
    * - wheel
      - migration look-ahead
      - ``now + 6 + 256 * (FineRanges - 2)``
@@ -117,6 +117,13 @@ range and the flag are registered from the next value of the scan slot and
 of the run state, so the scan copy RAMs take their address and enable
 straight from flops. The flag keeps the scan running past 2^47 cycles of one
 run, where a sign compare with the first slot would have stopped it.
+
+The live bit of the scanned slot is read and cleared through a one-hot register
+of the fine slot, which rotates by one in every cycle. It is not loaded by the
+start event itself but takes the slot after the load slot one cycle later, so
+in the cycle after a start the load slot is read and cleared by a fixed select.
+The registered start and scan flags that steer it have a copy for every 32
+slots, and assertions compare the one-hot and every copy with the scan slot.
 
 Each copy counts in four 12-bit segments. The lowest segment counts in every
 cycle, so its carry is the constant 1. The carry into each segment above it is a
@@ -353,6 +360,11 @@ the open block. With the previous migration ended, this is run cycle
    * - end ``X + 1``
      - the last fine write lands, and the migration ends. The next one can
        be triggered in ``X + 2``
+
+The migrating block is the open block plus one until the drain cycle, in which
+the two are equal, so the append test compares the due with the migrating block
+alone. Whether the load is forwarded from a coarse write of ``S`` is decided
+by a compare in ``S`` and registered, so the load starts from a flop.
 
 An append made while the walker holds a flow, or in the load cycle behind a
 list that is not empty, is linked behind the list tail and walked like the

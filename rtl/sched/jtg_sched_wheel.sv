@@ -122,6 +122,38 @@ module jtg_sched_wheel
     end
   end
 
+  // The live read and the clear use a one-hot of the scan slot that rotates every cycle. It
+  // follows a start a cycle late, so the cycle after a start takes the load slot directly. The
+  // flags have a copy for every 32 slots to keep their fanout low.
+  localparam int unsigned ScanGroupSlots = 32;
+  localparam int unsigned ScanGroups = (FineSlots + ScanGroupSlots - 1) / ScanGroupSlots;
+  localparam logic [FineSlotBits-1:0] ScanLoadSlot =
+      FineSlotBits'(run_start_cycle(FLOWS_PER_PORT) + cycle_t'(ScanLead));
+  localparam logic [FineSlots-1:0] ScanResetHot = FineSlots'(1) << FineSlotBits'(ScanLead);
+  localparam logic [FineSlots-1:0] ScanLoadNextHot = FineSlots'(1) << (ScanLoadSlot + 1'b1);
+
+  logic [FineSlots-1:0] scan_hot_q;
+  logic [ScanGroups-1:0] scan_loaded_q;
+  logic [ScanGroups-1:0] scan_clear_q;
+  logic scan_load_clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_hot_q        <= ScanResetHot;
+      scan_loaded_q     <= '0;
+      scan_clear_q      <= '0;
+      scan_load_clear_q <= 1'b0;
+    end else begin
+      for (int slot = 0; slot < FineSlots; slot++) begin
+        scan_hot_q[slot] <= scan_loaded_q[slot/ScanGroupSlots] ? ScanLoadNextHot[slot] :
+            scan_hot_q[(slot+FineSlots-1)%FineSlots];
+      end
+      scan_loaded_q     <= {ScanGroups{start_i}};
+      scan_clear_q      <= {ScanGroups{scan_d && !start_i}};
+      scan_load_clear_q <= scan_d && start_i;
+    end
+  end
+
   // slot live bits stand in for the list valid bits of a whole slot
   logic [FineSlots-1:0] fine_live_q;
   logic [FineSlots-1:0] fine_live_set;
@@ -218,10 +250,13 @@ module jtg_sched_wheel
   logic   place_append;
   block_t place_block;
   logic   migrate_active_q;
+  logic   migrate_drain_q;
 
   assign place_block = place_due_i[CycleBits-1:RangeSlotBits];
   assign place_fine = place_i && !block_lt(open_block_q, place_block);
-  assign place_append = place_i && !place_fine && migrate_active_q &&
+  // The migrating block lies one past the open block, and equals it in the drain cycle, so the
+  // append test needs no compare with the open block.
+  assign place_append = place_i && migrate_active_q && !migrate_drain_q &&
                         (place_block == migrate_block_q);
   assign place_coarse = place_i && !place_fine && !place_append;
 
@@ -359,7 +394,10 @@ module jtg_sched_wheel
     fine_live_clear = '0;
     if (place_fine_q) fine_live_set[place_slot_q] = 1'b1;
     if (migrate_fine_q) fine_live_set[{migrate_range, migrate_slot_q}] = 1'b1;
-    if (scan_q) fine_live_clear[scan_slot[FineSlotBits-1:0]] = 1'b1;
+    for (int slot = 0; slot < FineSlots; slot++) begin
+      fine_live_clear[slot] = scan_clear_q[slot/ScanGroupSlots] && scan_hot_q[slot];
+    end
+    if (scan_load_clear_q) fine_live_clear[ScanLoadSlot] = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -385,6 +423,8 @@ module jtg_sched_wheel
   logic coarse_last_write_q;
   logic [CoarseSlotBits-1:0] coarse_last_addr_q;
   coarse_word_t coarse_last_data_q;
+  logic coarse_forward_d;
+  logic coarse_forward_q;
   logic coarse_old_valid;
   coarse_word_t coarse_old;
   logic migrate_pending_q;
@@ -413,14 +453,21 @@ module jtg_sched_wheel
       .write_data_i(coarse_write_data)
   );
 
+  // The collision compare of a coarse read is made a cycle early, against the slot it will read:
+  // the migrating slot, which a load keeps, or the slot of the placement's due.
+  assign coarse_forward_d = coarse_write && coarse_write_addr ==
+      (migrate_start ? migrate_coarse_slot : place_block[CoarseSlotBits-1:0]);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       place_coarse_q      <= 1'b0;
       coarse_last_write_q <= 1'b0;
+      coarse_forward_q    <= 1'b0;
       migrate_load_q      <= 1'b0;
     end else begin
       place_coarse_q      <= place_coarse && !clear_i;
       coarse_last_write_q <= coarse_write;
+      coarse_forward_q    <= coarse_forward_d;
       migrate_load_q      <= migrate_start;
     end
   end
@@ -442,7 +489,7 @@ module jtg_sched_wheel
   always_comb begin
     coarse_old = coarse_read_data;
     coarse_old_valid = migrate_load_q ? migrate_load_live_q : place_coarse_live_q;
-    if (coarse_last_write_q && coarse_last_addr_q == coarse_read_slot) begin
+    if (coarse_forward_q) begin
       coarse_old = coarse_last_data_q;
       coarse_old_valid = 1'b1;
     end
@@ -502,7 +549,6 @@ module jtg_sched_wheel
   logic append_direct;
   logic walk_valid_d;
   logic [FlowBits-1:0] walk_flow_d;
-  logic migrate_drain_q;
   logic migrate_done;
   logic migrate_next;
 
@@ -515,21 +561,22 @@ module jtg_sched_wheel
   assign append_join = place_append && (walk_valid_q || list_load);
   assign append_direct = place_append && !append_join;
 
-  // the walker follows the list one entry a cycle and stops after its tail
+  // The walker follows the list one entry a cycle and stops after its tail. A list is loaded only
+  // while the walker is idle, so a walking cycle compares with the held tail.
   always_comb begin
     walk_valid_d = walk_valid_q;
     walk_flow_d  = walk_flow_q;
-    if (list_load) begin
-      walk_valid_d = 1'b1;
-      walk_flow_d  = list_head;
-    end else if (walk_valid_q) begin
-      if (walk_flow_q != list_tail) begin
+    if (walk_valid_q) begin
+      if (walk_flow_q != list_tail_q) begin
         walk_flow_d = walk_next_i;
       end else if (place_append) begin
         walk_flow_d = place_flow_i;
       end else begin
         walk_valid_d = 1'b0;
       end
+    end else if (list_load) begin
+      walk_valid_d = 1'b1;
+      walk_flow_d  = list_head;
     end
   end
 
@@ -648,7 +695,7 @@ module jtg_sched_wheel
 
   always_ff @(posedge clk_i) begin
     scan_range_q <= scan_slot[FineSlotBits-1:RangeSlotBits];
-    scan_live_q  <= fine_live_q[scan_slot[FineSlotBits-1:0]];
+    scan_live_q  <= scan_loaded_q[0] ? fine_live_q[ScanLoadSlot] : |(fine_live_q & scan_hot_q);
     scan_due_q   <= scan_slot;
     merge_due_o  <= scan_due_q;
     for (int channel = 0; channel < NumChannels; channel++) begin
@@ -688,5 +735,19 @@ module jtg_sched_wheel
                                place_due_i[FineSlotBits-1:RangeSlotBits] != migrate_range)
   `JTG_ASSERT_KNOWN(MergeKnown, merge_valid_o)
   `JTG_ASSERT(AheadInStep, ahead_slot == scan_slot + AheadLead - cycle_t'(ScanLead))
+  `JTG_ASSERT(MigrationOneAhead, migrate_active_q |->
+                                 migrate_block_q == open_block_q + block_t'(!migrate_drain_q))
+  `JTG_ASSERT(AppendNeverFine, !(place_append && place_fine))
+  `JTG_ASSERT(LoadWhileWalkIdle, migrate_load_q |-> !walk_valid_q)
+  `JTG_ASSERT(CoarseForwardInStep,
+              coarse_forward_q == (coarse_last_write_q && coarse_last_addr_q == coarse_read_slot))
+
+  // scan one-hot and its flags in step with the scan slot
+  `JTG_ASSERT(ScanHotInStep, !scan_loaded_q[0] |->
+                             scan_hot_q == FineSlots'(1) << scan_slot[FineSlotBits-1:0])
+  `JTG_ASSERT(ScanLoadedSlot, scan_loaded_q[0] |-> scan_slot[FineSlotBits-1:0] == ScanLoadSlot)
+  `JTG_ASSERT(ScanLoadedCopies, scan_loaded_q == {ScanGroups{scan_loaded_q[0]}})
+  `JTG_ASSERT(ScanClearInStep, scan_clear_q == {ScanGroups{scan_q && !scan_loaded_q[0]}} &&
+                               scan_load_clear_q == (scan_q && scan_loaded_q[0]))
 
 endmodule
