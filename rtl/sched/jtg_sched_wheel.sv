@@ -272,13 +272,6 @@ module jtg_sched_wheel
   logic place_chain_q;
   logic place_chain;
 
-  // A placement whose slot is written in its read cycle takes the written word a cycle later.
-  // The address compare is registered, so the word select that feeds the link and range writes
-  // starts at a flop.
-  assign place_chain = range_write[place_due_i[FineSlotBits-1:RangeSlotBits]] &&
-      range_write_addr[place_due_i[FineSlotBits-1:RangeSlotBits]] ==
-      place_due_i[RangeSlotBits-1:0];
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       place_fine_q <= 1'b0;
@@ -332,15 +325,28 @@ module jtg_sched_wheel
   logic migrate_chain_q;
 
   assign migrate_range = migrate_block_q[RangeBits-1:0];
-  assign migrate_chain = range_write[migrate_range] &&
-      range_write_addr[migrate_range] == info_read_data.slot;
 
   // direct append, read from the placement registers a cycle after its placement
   logic append_read_q;
   logic append_chain;
 
-  assign append_chain = range_write[migrate_range] &&
-      range_write_addr[migrate_range] == place_slot_q[RangeSlotBits-1:0];
+  // A placement whose slot is written in its read cycle takes the written word a cycle later.
+  // The address compare is registered, so the word select that feeds the link and range writes
+  // starts at a flop. The chain compares take the fine writes from the write stage registers, a
+  // migration write ahead of a placement write in its range, as the range ports do.
+  logic place_range_migrating;
+
+  assign place_range_migrating = migrate_fine_q &&
+      migrate_range == place_due_i[FineSlotBits-1:RangeSlotBits];
+  assign place_chain = place_range_migrating ?
+      migrate_slot_q == place_due_i[RangeSlotBits-1:0] :
+      place_fine_q && place_range_q == place_due_i[FineSlotBits-1:RangeSlotBits] &&
+      place_slot_q[RangeSlotBits-1:0] == place_due_i[RangeSlotBits-1:0];
+  assign migrate_chain = migrate_fine_q ? migrate_slot_q == info_read_data.slot :
+      place_fine_q && place_range_q == migrate_range &&
+      place_slot_q[RangeSlotBits-1:0] == info_read_data.slot;
+  assign append_chain = migrate_fine_q ? migrate_slot_q == place_slot_q[RangeSlotBits-1:0] :
+      place_fine_q && place_range_q == migrate_range;
 
   always_comb begin
     if (migrate_chain_q) begin
@@ -423,8 +429,9 @@ module jtg_sched_wheel
   logic coarse_last_write_q;
   logic [CoarseSlotBits-1:0] coarse_last_addr_q;
   coarse_word_t coarse_last_data_q;
-  logic coarse_forward_d;
-  logic coarse_forward_q;
+  logic coarse_forward_migrate_q;
+  logic coarse_forward_place_q;
+  logic coarse_forward;
   logic coarse_old_valid;
   coarse_word_t coarse_old;
   logic migrate_pending_q;
@@ -453,21 +460,14 @@ module jtg_sched_wheel
       .write_data_i(coarse_write_data)
   );
 
-  // The collision compare of a coarse read is made a cycle early, against the slot it will read:
-  // the migrating slot, which a load keeps, or the slot of the placement's due.
-  assign coarse_forward_d = coarse_write && coarse_write_addr ==
-      (migrate_start ? migrate_coarse_slot : place_block[CoarseSlotBits-1:0]);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       place_coarse_q      <= 1'b0;
       coarse_last_write_q <= 1'b0;
-      coarse_forward_q    <= 1'b0;
       migrate_load_q      <= 1'b0;
     end else begin
       place_coarse_q      <= place_coarse && !clear_i;
       coarse_last_write_q <= coarse_write;
-      coarse_forward_q    <= coarse_forward_d;
       migrate_load_q      <= migrate_start;
     end
   end
@@ -481,6 +481,21 @@ module jtg_sched_wheel
     coarse_last_data_q <= coarse_write_data;
   end
 
+  // The collision compares of a coarse read are made a cycle early, against the migrating slot,
+  // which a load keeps, and against the slot of the placement's due.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coarse_forward_migrate_q <= 1'b0;
+      coarse_forward_place_q   <= 1'b0;
+    end else begin
+      coarse_forward_migrate_q <= coarse_write && coarse_write_addr == migrate_coarse_slot;
+      coarse_forward_place_q   <= coarse_write &&
+          coarse_write_addr == place_block[CoarseSlotBits-1:0];
+    end
+  end
+
+  assign coarse_forward = migrate_load_q ? coarse_forward_migrate_q : coarse_forward_place_q;
+
   // list found by a coarse read, forwarded from the write it collided with
   logic [CoarseSlotBits-1:0] coarse_read_slot;
 
@@ -489,7 +504,7 @@ module jtg_sched_wheel
   always_comb begin
     coarse_old = coarse_read_data;
     coarse_old_valid = migrate_load_q ? migrate_load_live_q : place_coarse_live_q;
-    if (coarse_forward_q) begin
+    if (coarse_forward) begin
       coarse_old = coarse_last_data_q;
       coarse_old_valid = 1'b1;
     end
@@ -740,7 +755,7 @@ module jtg_sched_wheel
   `JTG_ASSERT(AppendNeverFine, !(place_append && place_fine))
   `JTG_ASSERT(LoadWhileWalkIdle, migrate_load_q |-> !walk_valid_q)
   `JTG_ASSERT(CoarseForwardInStep,
-              coarse_forward_q == (coarse_last_write_q && coarse_last_addr_q == coarse_read_slot))
+              coarse_forward == (coarse_last_write_q && coarse_last_addr_q == coarse_read_slot))
 
   // scan one-hot and its flags in step with the scan slot
   `JTG_ASSERT(ScanHotInStep, !scan_loaded_q[0] |->
