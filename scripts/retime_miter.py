@@ -133,7 +133,7 @@ def ports_of(top, files, folder, params, out):
     return {name: (port["direction"], len(port["bits"])) for name, port in module["ports"].items()}
 
 
-def miter_text(unit, ref_ports, new_ports, params, reset, drives):
+def miter_text(unit, ref_ports, new_ports, params, reset, drives, start):
     clocks = {"clk_i", "rst_ni"}
     driven = dict(drive.split("=", 1) for drive in drives)
     inputs = sorted({name for name, (way, _) in {**ref_ports, **new_ports}.items()
@@ -189,7 +189,14 @@ def miter_text(unit, ref_ports, new_ports, params, reset, drives):
         lines.append(",\n".join(connections))
         lines.append("  );")
     lines.append("")
-    lines.append("  always_comb begin")
+    if start:
+        lines.append("  logic [7:0] cycle_q = '0;")
+        lines.append("")
+        lines.append("  always_ff @(posedge clk_i) if (cycle_q != 8'd255) cycle_q <= cycle_q + 1'b1;")
+        lines.append("")
+        lines.append(f"  always_comb if (cycle_q >= 8'd{start}) begin")
+    else:
+        lines.append("  always_comb begin")
     for name in compared:
         lines.append(f"    same_{name}: assert (ref_{name} == new_{name});")
     lines.append("  end")
@@ -216,7 +223,7 @@ def has_init(net):
 
 
 def pair_state(design):
-    """Shares collision values and ties the power-up content of equal registers."""
+    """Shares free values and ties the power-up content of equal registers."""
     module = design["modules"][MITER]
     names = aliases(module)
     by_name = {}
@@ -232,32 +239,28 @@ def pair_state(design):
                     return other
         return None
 
-    # collision values
+    # Free values: the collision value of each register file, and the
+    # undefined values that the front end leaves (a field of a register that
+    # is only reset, for example). One of the new copy at a signal that the
+    # reference has as well takes the reference's value.
+    free_bits = {bit for cell in module["cells"].values() if cell["type"] == "$anyseq"
+                 for bit in cell["connections"]["Y"]}
     remap = {}
-    dropped = []
-    for cell_name, cell in module["cells"].items():
-        if cell["type"] != "$anyseq":
-            continue
-        carried = [name for bit in cell["connections"]["Y"] for name, _ in names.get(bit, [])]
-        if any(name.startswith("u_new.") and name.endswith("collision_free") for name in carried):
-            dropped.append(cell_name)
-    ref_anyseq = {}
-    for cell_name, cell in module["cells"].items():
-        if cell["type"] == "$anyseq" and cell_name not in dropped:
-            for bit in cell["connections"]["Y"]:
-                ref_anyseq[bit] = True
     shared = 0
-    for cell_name in dropped:
+    for cell_name in [name for name, cell in module["cells"].items() if cell["type"] == "$anyseq"]:
         cell = module["cells"][cell_name]
+        mates = {}
         for bit in cell["connections"]["Y"]:
-            mates = [by_name.get(("u_ref." + name[len("u_new."):], index))
-                     for name, index in names.get(bit, []) if name.startswith("u_new.")]
-            mates = [mate for mate in mates if mate in ref_anyseq]
-            if not mates:
-                sys.exit(f"retime_miter: no reference collision value for {cell_name}")
-            remap[bit] = mates[0]
-        shared += 1
-        del module["cells"][cell_name]
+            for name, index in names.get(bit, []):
+                if name.startswith("u_new."):
+                    mate = by_name.get(("u_ref." + name[len("u_new."):], index))
+                    if mate in free_bits:
+                        mates[bit] = mate
+                        break
+        if mates and len(mates) == len(cell["connections"]["Y"]):
+            remap.update(mates)
+            shared += 1
+            del module["cells"][cell_name]
 
     def apply(bits):
         return [remap.get(bit, bit) if isinstance(bit, int) else bit for bit in bits]
@@ -342,6 +345,9 @@ def sby_text(args):
     else:
         options = f"mode prove\ndepth {args.depth}"
         engine = args.engine or "abc scorr; pdr"
+    # traces are replayed by the simulator of yosys, which needs far less
+    # memory than a solver on the whole scheduler
+    options += "\nvcd_sim on"
     return (f"[options]\n{options}\n\n[engines]\n{engine}\n\n[script]\n"
             f"read_json miter.json\nprep -top {MITER}\n\n[files]\nmiter.json\n")
 
@@ -417,6 +423,8 @@ def main():
     parser.add_argument("--drive", action="append", default=[], metavar="PORT=EXPR",
                         help="drive an input that copies others from them instead of "
                         "leaving it free")
+    parser.add_argument("--start", type=int, default=0, choices=range(0, 255), metavar="N",
+                        help="compare from cycle N on (default 0, the reset cycle)")
     parser.add_argument("--prepare", action="store_true", help="build the job, do not run it")
     parser.add_argument("--timeout", type=int, default=3600, help="wall seconds of the proof")
     args = parser.parse_args()
@@ -435,7 +443,7 @@ def main():
     new_ports = ports_of(args.unit, [ram_file, *new_files], out / "new", args.param,
                          out / "new_ports.json")
     text, inputs, compared = miter_text(args.unit, ref_ports, new_ports, args.param, args.reset,
-                                         args.drive)
+                                         args.drive, args.start)
     miter_file = out / f"{MITER}.sv"
     miter_file.write_text(text)
 
@@ -480,7 +488,7 @@ def main():
     if status == "FAIL" and traces:
         rows = describe(traces[0], inputs, compared, out / "counterexample.txt")
         print("\n".join("  " + row for row in rows))
-        failed = re.findall(r"Assert failed in \S+: (\S+)", log)
+        failed = re.findall(r"failed assertion [\w.]*?(same_\w+)", log)
         print(f"  failed: {' '.join(sorted(set(failed)))}")
     return 0 if status == "PASS" else 1
 
