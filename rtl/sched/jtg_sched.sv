@@ -58,6 +58,7 @@ module jtg_sched
   logic live_next;
   logic clear;
   logic form_flush;
+  logic view_flush;
   logic flushing;
   logic start_busy;
   cycle_t run_cycle;
@@ -92,6 +93,7 @@ module jtg_sched
       .live_next_o     (live_next),
       .clear_o         (clear),
       .form_flush_o    (form_flush),
+      .view_flush_o    (view_flush),
       .running_o       (running_o),
       .flushing_o      (flushing),
       .run_cycle_o     (run_cycle),
@@ -170,6 +172,7 @@ module jtg_sched
       .sweep_flow_i         (sweep_count[FlowBits-1:0]),
       .running_i            (live),
       .flush_i              (form_flush),
+      .view_flush_i         (view_flush),
       .choose_i             (commit),
       .choose_flow_i        (sel_flow),
       .choose_read_flow_i   (sel_read_flow),

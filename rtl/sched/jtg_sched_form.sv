@@ -13,6 +13,7 @@ module jtg_sched_form
     input  logic        [     FlowBits-1:0] sweep_flow_i,
     input  logic                            running_i,
     input  logic                            flush_i,
+    input  logic                            view_flush_i,
     // commit of this cycle
     input  logic                            choose_i,
     input  logic        [     FlowBits-1:0] choose_flow_i,
@@ -625,11 +626,13 @@ module jtg_sched_form
       .count_o(place_horizon)
   );
 
+  // The select stage's placed flag takes a copy of the clear of its own, away from the fanout
+  // of flush_i, because the mover search waits for it.
   assign place_far           = f2_start_q || !cycle_lt(f2_horizon_due_q, place_horizon);
   assign place_o             = f2_valid_q && !flush_i;
   assign place_wheel_o       = place_o && place_far;
   assign place_hold_o        = place_o && !place_far;
-  assign place_view_o        = place_o && !f2_start_q;
+  assign place_view_o        = f2_valid_q && !view_flush_i && !f2_start_q;
   assign place_flow_o        = f2_flow_q;
   assign place_channel_o     = f2_channel_q;
   assign place_channel_hot_o = f2_channel_hot_q;
@@ -734,6 +737,7 @@ module jtg_sched_form
               f2_collided_group_generate_q == f2_group_generate_q)
   `JTG_ASSERT(CollidedSuccessor, f2_collided_successor == ideal_write_data.successor)
   `JTG_ASSERT(WheelDueCopy, f2_wheel_due_q == f2_due_q)
+  `JTG_ASSERT(ViewFlushCopy, view_flush_i == flush_i)
   `JTG_ASSERT(HorizonDueCopy, f2_horizon_due_q == f2_due_q)
   `JTG_ASSERT(DeltaInRange, f1_valid_q |-> f1_delta <= delta_t'(1 << GapIntBits))
 

@@ -25,6 +25,7 @@ module jtg_sched_run
     output logic                             live_next_o,
     output logic                             clear_o,
     output logic                             form_flush_o,
+    output logic                             view_flush_o,
     output logic                             running_o,
     output logic                             flushing_o,
     output cycle_t                           run_cycle_o,
@@ -75,6 +76,7 @@ module jtg_sched_run
   logic live_q;
   logic clear_q;
   logic form_flush_q;
+  logic view_flush_q;
   logic commit_live_q;
   logic running_q;
   logic flushing_q;
@@ -111,7 +113,7 @@ module jtg_sched_run
   end
 
   // The state decodes are registered from the next state, so their readers start at a flop. The
-  // formation and the commit stage take copies of their own.
+  // formation, its placed flag and the commit stage take copies of their own.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q       <= RunIdle;
@@ -121,6 +123,7 @@ module jtg_sched_run
       commit_live_q <= 1'b0;
       clear_q       <= 1'b0;
       form_flush_q  <= 1'b0;
+      view_flush_q  <= 1'b0;
       running_q     <= 1'b0;
       flushing_q    <= 1'b0;
     end else begin
@@ -131,6 +134,7 @@ module jtg_sched_run
       commit_live_q <= state_d == RunPlace || state_d == RunLive;
       clear_q       <= state_d == RunFinish || state_d == RunFlush;
       form_flush_q  <= state_d == RunFinish || state_d == RunFlush;
+      view_flush_q  <= state_d == RunFinish || state_d == RunFlush;
       running_q     <= state_d != RunIdle;
       flushing_q    <= state_d == RunFlush;
     end
@@ -162,6 +166,7 @@ module jtg_sched_run
   assign live_next_o     = start || (live_q && !events_i.stop);
   assign clear_o         = clear_q;
   assign form_flush_o    = form_flush_q;
+  assign view_flush_o    = view_flush_q;
   assign running_o       = running_q;
   assign flushing_o      = flushing_q;
 
@@ -249,6 +254,7 @@ module jtg_sched_run
   `JTG_ASSERT(CommitLiveCopy, commit_live_q == live_q)
   `JTG_ASSERT(ClearDecoded, clear_q == (state_q == RunFinish || state_q == RunFlush))
   `JTG_ASSERT(FormFlushCopy, form_flush_q == clear_q)
+  `JTG_ASSERT(ViewFlushCopy, view_flush_q == clear_q)
   `JTG_ASSERT(RunningDecoded, running_q == (state_q != RunIdle))
   `JTG_ASSERT(FlushingDecoded, flushing_q == (state_q == RunFlush))
   `JTG_ASSERT_KNOWN(StateKnown, state_q)
