@@ -1625,17 +1625,21 @@ sits in front of the order lookup. The credit mask keeps its credited set and ad
 drop bit per channel from the registered stale flags, picked by the head choice
 beside the same pick of the offer order, and the two sets are chosen between by
 whether the credited set is empty. The placed cell's flag picks between mover
-searches made with and without that cell, and the run unit's live and clear
+searches made with and without that cell and gates with a copy of the clear of
+its own, and the run unit's live and clear
 flags are registered from the next run state. The order stage's successor compares sit
 behind the delta read of the selection's flow and its forward from F2, and the
-formation's successor due behind the same read. In ``make synth`` on 730ccdc
-every one of these paths met, and the worst path of the schedulers (+13.3
-ps) was the formation's ideal write. In the scheduler synthesized alone the
-order stage's successor eligibility missed by -94.6 ps there. In ``make
-synth`` on ca53fbd the successor compares of port 1 and the selection of
-port 2 miss, among other scheduler paths (see the known issues).
+formation's successor due behind the same read. The read is split over four
+copies of the selection's flow, and the compares take every term but the
+delta from registers. In ``make synth`` on 85b93bf the worst path of the whole
+design (+8.4 ps by the timing report) runs from a holding entry's one-hot
+channel through the search to the selection's due. The winner of the search
+still drives about 50 loads of the record mux.
 Synthesis maps every add and subtraction to a ripple chain, so the wide sums of
 the formation and the due compares are prefix networks written out in the RTL.
+Synthesis can still fold such a network back into a chain where its estimate
+shows time to spare, so the nodes of the slip unit's networks carry a keep
+attribute.
 
 The commit arrives late from the quiesce flag and ``desc_ready`` and picks
 some 3,000 loads: the order and eligibility registers, every queue register and

@@ -5,12 +5,12 @@ Every missed target, failing test, untested feature and known weakness of the
 current build is listed here with its reason. The targets are those of the
 requirements and are not changed by the figures below.
 
-The figures of ``make synth``, ``make pnr``, ``make pnr-equiv``, ``make
-netlist-test`` and of the CI run (``make test``, ``make formal``, ``make
-coverage`` and ``make mutants``, on 1a10f89) come from the RTL of ca53fbd.
-Those of ``make synth-unit`` and of the layout runs with the common settings
-are still those of 730ccdc, because these targets were not re-run on
-ca53fbd.
+The figures of ``make synth``, ``make synth-unit``, ``make netlist-test``
+and of the layout rows of the units whose logic changed come from the RTL of
+85b93bf. The other layout rows come from ``make pnr`` and ``make pnr-equiv``
+on ca53fbd, whose logic of those units is the same. The figures of the CI run
+(``make test``, ``make formal``, ``make coverage`` and ``make mutants``, on
+1a10f89) come from the RTL of ca53fbd.
 
 Timing and area
 ---------------
@@ -20,48 +20,33 @@ Timing and area
 
    * - Issue
      - Reason or figure
-   * - The whole design misses 384 MHz by the timing report
-     - ``make synth`` on the RTL of ca53fbd (3,450,583 cells) misses the clock
-       by -423.9 ps by the timing report, at the worst of 248 failing
-       endpoints (total -45,244.8 ps), and meets it by the estimate with 4.2 ps
-       to spare. Every failing endpoint lies in the flow scheduler of port 1,
-       2, 3 or 4, and those of ports 0 and 5 to 7 meet, although all eight are
-       the same RTL. The failing paths are listed in the table below. In the
-       worst path, the wheel's 1,024-way read of the fine slots' live bits by
-       the scanner's run cycle, a single inverter on one bit of the run cycle
-       drives 48 loads, and its output takes 2.6 ns to slew, since the timing
-       report adds no buffer. The next, 41 levels deep, runs through a ripple
-       carry chain of full adders in the slip unit, whose RTL is the same as
-       in 730ccdc. On 730ccdc the whole design met the clock by both measures
-       (+13.3 ps and +6.2 ps). The RTL has not been changed for this miss, and
-       each unit's layout still meets at the smallest configuration.
-   * - One port's flow scheduler alone misses 384 MHz by the timing report
-     - ``make synth-unit UNIT=jtg_sched`` on the RTL of 730ccdc (313,437 cells)
-       meets the clock by the estimate with 37.5 ps to spare and misses by
-       -94.6 ps by the timing report, from the registered selection's flow
-       (``u_select.sel_flow_o``) to the order stage's eligibility of the
-       successor in the next cycle (``u_order.eligible_next_o``), 42 levels,
-       and by -18.9 ps from the same register to the formation's successor due
-       (``u_form.f1_due_q``). Both paths read the flow's delta from the
-       formation arrays and add it to the due before the compare. In the whole
-       design of 730ccdc (``make synth``) every path of the schedulers met,
-       worst +13.3 ps. On ca53fbd the same paths miss in port 1 of the whole
-       design (``u_order.eligible_next_o``, -90.2 ps), while every unit's
-       layout meets. ``make synth-unit`` was not re-run on ca53fbd. Synthesis
-       draws its cells anew on any change of the text, and these paths have
-       no margin for the draw. Shortening them is the next timing step and is
-       not built.
+   * - The whole design meets 384 MHz with a margin of 8.4 ps
+     - ``make synth`` on the RTL of 85b93bf (3,474,395 cells) meets the clock
+       by the timing report with 8.4 ps to spare and by the estimate with
+       41.7 ps. The worst path runs from a holding entry's one-hot channel
+       (``u_hold.channel_hot_q``) through the select stage's search to the
+       registered selection's due (``u_select.sel_due_o``), 32 levels, in
+       port 3. Those runs build the buffer trees of nets to 16 or more data
+       pins in synthesis and aim at paths 5 % shorter than the period (tools
+       README, Settings), because the timing report adds no buffer to a net
+       that synthesis leaves to layout. Synthesis draws its cells anew on any
+       change of the text, and the same RTL differs by some 100 ps from port
+       to port, so a small change can make this path miss again. One port's
+       scheduler alone meets by 106.4 ps (``make synth-unit UNIT=jtg_sched``
+       on 85b93bf). The whole design was not synthesized on 85b93bf with the
+       default settings of synthesis. The select stage's winner drives about
+       50 loads of its record mux, and a register copy of it is not built.
    * - Scheduler next pointers are flip-flops
      - The requirements keep the wheel's flow lists in SRAM. The next pointers
-       of a port are flip-flops with 19 write ports, 76,757 cells at the
-       default size on the RTL of 730ccdc (``make synth-unit
+       of a port are flip-flops with 19 write ports, 76,973 cells at the
+       default size on the RTL of 85b93bf (``make synth-unit
        UNIT=jtg_sched_links``), because no
        organization of the one-read one-write register files takes the writes
        of one cycle (design manual, Flow scheduler, Cell store and next
        pointers).
    * - The block is laid out unit by unit
-     - The smallest configuration synthesizes to 567,904 cells on the RTL
-       of ca53fbd (``make netlist-test``), far past the 40,000 cells of one
+     - The smallest configuration synthesizes to 568,300 cells on the RTL
+       of 85b93bf (``make netlist-test``), far past the 40,000 cells of one
        layout, so each unit is laid out alone with the top's port budget at
        its ports. A path through logic on both sides of a unit boundary is
        timed in full only by synthesis of the top (``make synth``).
@@ -123,8 +108,8 @@ Timing and area
        files' pin edges and supply straps. With both settings and a density of
        0.50 the wheel routes with no violation, meets both corners and its
        routed netlist is proved equal to the RTL. The runs without these
-       settings were not repeated on ca53fbd. With them ``make pnr`` and
-       ``make pnr-equiv`` on ca53fbd give the same result (the README's layout
+       settings were not repeated since. With them ``make pnr`` and
+       ``make pnr-equiv`` on 85b93bf give the same result (the README's layout
        table).
        The settings are given to the wheel alone (Jasmine-TG design, section
        Layout settings). The other units with register files route clean
@@ -132,85 +117,6 @@ Timing and area
    * - Builder ``idle_o`` is not a flop output
      - It depends on ``tx_tready_i`` through one gate so that a resynchronization
        leaves phase ``STOP`` in the accept cycle of the last beat.
-
-Failing paths of ``make synth`` on ca53fbd, by group of endpoints. Each row
-gives the worst endpoint of its group (``build/synth/failing.rpt``), with the
-instance names below the port's scheduler (``g_port[n].u_sched``).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Port
-     - Start
-     - End
-     - Failing endpoints
-     - Worst slack (ps)
-   * - 3
-     - ``u_wheel.u_scan_slot.out_q[4]``
-     - ``u_wheel.scan_live_q``
-     - 1
-     - -423.9
-   * - 4
-     - ``u_slip.collided_q``
-     - ``u_slip.collided_data_q[36]``
-     - 32
-     - -314.7
-   * - 4
-     - ``u_slip.collided_q``
-     - write data of the slip RAM (``u_slip.u_slip``)
-     - 128
-     - -267.1
-   * - 1
-     - ``u_select.sel_flow_o[0]``
-     - ``u_order.before_o[492]``
-     - 44
-     - -125.2
-   * - 1
-     - ``u_select.sel_flow_o[0]``
-     - ``u_order.before_move_o[492]``
-     - 12
-     - -125.2
-   * - 2
-     - ``u_run.state_q[0]``
-     - ``u_select.sel_flow_o[5]``
-     - 9
-     - -102.0
-   * - 4
-     - ``u_form.f2_gap_q[0]``
-     - ``u_form.ideal_collided_data_q[34]``
-     - 1
-     - -94.0
-   * - 1
-     - ``u_select.sel_flow_o[0]``
-     - ``u_order.eligible_next_o[24]``
-     - 1
-     - -90.2
-   * - 4
-     - ``u_form.f2_gap_q[0]``
-     - write data of the ideal RAM (``u_form.u_ideal``)
-     - 4
-     - -75.1
-   * - 2
-     - ``u_run.state_q[2]``
-     - ``u_select.sel_due_o[14]``
-     - 12
-     - -49.9
-   * - 4
-     - ``u_form.f2_due_q[8]``
-     - ``u_wheel.walk_flow_q[2]``
-     - 2
-     - -30.2
-   * - 1
-     - ``u_run.state_q[0]``
-     - ``u_select.sel_due_o[31]``
-     - 2
-     - -18.1
-
-The timing report of ``make synth`` (``build/synth/timing.rpt``) gives its
-worst 20 paths in full: 13 levels for the wheel path and 40 or 41 for the
-slip paths. The worst path ending in each unit is in
-``build/synth/summary.txt``. The other groups' levels are not reported by
-the target.
 
 Function
 --------

@@ -15,27 +15,22 @@ software is [sw/jtg_regs.h](sw/jtg_regs.h).
 ## Status
 
 Release 1.0 is the RTL of revision 730ccdc. The RTL to be released next is
-that of revision ca53fbd, on which synthesis of the whole design, every
-unit's layout and the netlist run were measured again. On ca53fbd every unit
-of the layout list routes with no DRC violation, meets setup, hold, recovery
-and removal at both corners and is proved equal to its RTL (`make pnr`,
-`make pnr-equiv`), and the synthesis netlist of the smallest configuration
-passes a top-level test from X (`make netlist-test`). The whole design misses
-the 384 MHz clock at the ASAP7 slow corner by the timing report, by -423.9 ps
-at the worst of 248 failing endpoints, all of them in the flow schedulers,
-and meets it by the synthesis estimate with 4.2 ps to spare (`make synth`, see
-the known issues). On 730ccdc the whole design met the clock by both
-measures.
+that of revision 85b93bf. On 85b93bf the whole design meets the 384 MHz clock
+at the ASAP7 slow corner by the timing report with 8.4 ps to spare and by the
+synthesis estimate with 41.7 ps (`make synth`), every unit of the layout list
+routes with no DRC violation, meets setup, hold, recovery and removal at both
+corners and is proved equal to its RTL (`make pnr`, `make pnr-equiv`; the
+units whose logic is the same as in ca53fbd were laid out there), and the
+synthesis netlist of the smallest configuration passes a top-level test from
+X (`make netlist-test`). The margin of the whole design is small, and the runs
+that synthesis times alone build the buffer trees of wide nets and aim 5 %
+under the period (see Synthesis and the known issues).
 
 The CI steps (`make lint`, `make test`, `make elab`, `make formal`, `make
 coverage` and `make mutants`) ran on 1a10f89, which has the RTL of ca53fbd
-(see Running). The unit syntheses (`make synth-unit`, `make synth-sched`)
-were not re-run on ca53fbd, and their figures below are those of 730ccdc.
-Every unit and feature of the requirements is built and runs at the top
-level, and no data corruption is known. Two limits of the emission rule for
-flows rewritten during a run are listed in the known issues. One port's flow
-scheduler synthesized alone missed the clock by the timing report on 730ccdc,
-while the same logic met it in the whole design there.
+(see Running). Every unit and feature of the requirements is built and runs at
+the top level, and no data corruption is known. Two limits of the emission
+rule for flows rewritten during a run are listed in the known issues.
 
 ## Block diagram
 
@@ -166,7 +161,7 @@ delays and the recovery and removal of its asynchronous clears are timed.
 
 The block is far larger than the 40,000 cells that one layout takes. Even the
 smallest configuration (`NUM_PORTS` 2, `FLOWS_PER_PORT` 64, `WINDOW` 32)
-synthesizes to 567,904 cells (`make netlist-test` on ca53fbd), so the block
+synthesizes to 568,300 cells (`make netlist-test` on 85b93bf), so the block
 is laid out unit by unit at that configuration, from the same settings and
 constraints, and each unit's ports get the same budget as the top's ports. The scheduler
 is laid out by its parts, and its own module holds only their instances.
@@ -185,11 +180,12 @@ queue and the holding set repair hold a second time after the clock tree
 (`unit_flow_jtg_sched_queue`, `unit_flow_jtg_sched_hold`).
 
 Every row below is measured by `make pnr PNR_UNIT=unit` and `make pnr-equiv
-PNR_UNIT=unit` on the RTL of ca53fbd, with the constraints that time the
-recovery and removal of each unit's asynchronous clears. Every unit meets
-every check at both corners and its routed netlist is proved equal to its
-RTL. Units whose logic is the same as in 730ccdc give the same figures as
-there. Cells exclude fill
+PNR_UNIT=unit`, with the constraints that time the recovery and removal of
+each unit's asynchronous clears. The rows of the wheel, the slip unit, the
+formation, the formation arrays, the order stage, the select stage and the run
+unit come from the RTL of 85b93bf, the others from that of ca53fbd, whose
+logic of those units is the same. Every unit meets every check at both
+corners and its routed netlist is proved equal to its RTL. Cells exclude fill
 and tap cells, and are counted after layout, with the clock tree and the
 repair buffers. Clears counts the registers that `rst_ni` clears or sets
 asynchronously.
@@ -204,19 +200,19 @@ asynchronously.
 | `jtg_control` | 22,463 | 2,241 | 2,866 | 1,413.6 | 28.1 | 1,489.0 | 74.1 | 1,613.7 | 16.4 | 1,680.2 | 84.2 | 0 | 0 | proved |
 | `jtg_credit` | 7,355 | 682 | 886 | 713.6 | 45.8 | 1,547.6 | 106.8 | 892.4 | 12.4 | 1,697.2 | 110.0 | 0 | 0 | proved |
 | `jtg_timebase` | 6,009 | 1,282 | 878 | 666.1 | 56.7 | 1,589.1 | 64.8 | 1,292.0 | 13.4 | 1,711.3 | 89.9 | 0 | 0 | proved |
-| `jtg_sched_run` | 2,913 | 121 | 286 | 740.8 | 38.9 | 1,745.7 | 66.7 | 890.0 | 17.4 | 1,792.0 | 97.0 | 0 | 0 | proved |
+| `jtg_sched_run` | 2,969 | 129 | 293 | 674.9 | 38.0 | 1,733.4 | 83.7 | 859.9 | 17.2 | 1,782.9 | 105.3 | 0 | 0 | proved |
 | `jtg_sched_commit` | 26,843 | 13 | 3,895 | 549.3 | 37.7 | 1,863.6 | 46.4 | 805.8 | 17.6 | 1,862.8 | 69.6 | 0 | 0 | proved |
-| `jtg_sched_form` | 29,179 | 660 | 5,643 | 219.9 | 39.0 | 1,518.0 | 38.0 | 630.9 | 18.2 | 1,684.6 | 66.3 | 0 | 0 | proved |
+| `jtg_sched_form` | 29,125 | 660 | 5,605 | 205.6 | 45.6 | 1,516.2 | 76.6 | 641.4 | 18.5 | 1,691.8 | 89.1 | 0 | 0 | proved |
 | `jtg_sched_table` | 6,658 | 268 | 757 | 126.1 | 66.8 | 1,747.2 | 71.8 | 615.9 | 13.5 | 1,790.2 | 95.5 | 0 | 0 | proved |
 | `jtg_sched_profile` | 10,760 | 132 | 2,899 | 434.2 | 26.9 | 1,813.9 | 50.6 | 735.6 | 17.3 | 1,825.5 | 84.9 | 0 | 0 | proved |
-| `jtg_sched_slip` | 1,585 | 5 | 650 | 517.2 | 75.6 | 1,849.4 | 78.5 | 1,433.7 | 15.4 | 1,839.0 | 99.9 | 0 | 0 | proved |
+| `jtg_sched_slip` | 2,820 | 5 | 789 | 1,360.9 | 76.0 | 1,859.6 | 70.8 | 1,482.5 | 14.3 | 1,845.1 | 92.1 | 0 | 0 | proved |
 | `jtg_sched_queue` | 2,234 | 240 | 275 | 833.9 | 69.4 | 1,748.5 | 66.0 | 942.0 | 17.8 | 1,789.9 | 96.3 | 0 | 0 | proved |
 | `jtg_sched_links` | 8,575 | 19 | 1,076 | 512.7 | 42.2 | 1,681.4 | 51.8 | 792.3 | 46.3 | 1,770.4 | 78.6 | 0 | 0 | proved |
-| `jtg_sched_order` | 80,403 | 198 | 8,468 | 616.9 | 45.6 | 1,568.2 | 91.2 | 1,270.3 | 45.8 | 1,719.9 | 87.4 | 0 | 0 | proved |
-| `jtg_sched_select` | 12,460 | 9 | 1,484 | 308.7 | 63.5 | 1,886.5 | 36.4 | 682.0 | 13.8 | 1,866.4 | 68.3 | 0 | 0 | proved |
+| `jtg_sched_order` | 78,417 | 198 | 8,268 | 573.3 | 58.9 | 1,667.2 | 71.1 | 1,236.1 | 44.2 | 1,777.8 | 76.8 | 0 | 0 | proved |
+| `jtg_sched_select` | 12,581 | 9 | 1,496 | 224.9 | 63.3 | 1,843.5 | 73.1 | 642.1 | 16.4 | 1,845.2 | 90.8 | 0 | 0 | proved |
 | `jtg_sched_hold` | 3,442 | 6 | 381 | 1,367.7 | 72.3 | 1,856.7 | 73.4 | 1,605.1 | 16.4 | 1,843.7 | 95.0 | 0 | 0 | proved |
-| `jtg_sched_fields` | 13,251 | 192 | 1,969 | 183.8 | 29.5 | 1,831.5 | 40.7 | 617.0 | 22.2 | 1,836.9 | 73.5 | 0 | 0 | proved |
-| `jtg_sched_wheel` | 32,366 | 2,355 | 19,930 | 79.7 | 47.3 | 1,405.0 | 149.2 | 590.1 | 21.5 | 1,632.6 | 119.0 | 0 | 0 | proved |
+| `jtg_sched_fields` | 13,419 | 192 | 1,983 | 171.8 | 29.9 | 1,767.4 | 35.0 | 617.0 | 20.8 | 1,799.4 | 75.8 | 0 | 0 | proved |
+| `jtg_sched_wheel` | 38,501 | 3,445 | 20,768 | 211.7 | 55.2 | 745.0 | 416.1 | 696.9 | 23.6 | 1,313.2 | 248.0 | 0 | 0 | proved |
 
 The random gap logic (`jtg_sched_gap`) has no register of its own and is
 instantiated in the formation, so it is laid out as part of `jtg_sched_form`,
@@ -248,52 +244,56 @@ from `make synth`.
 | Line and branch coverage at least 90%, every cover point of the test plan hit, every exclusion used | 99.7% of lines (3,197 of 3,207), 99.1% of branches (1,181 of 1,192), 23 of 23 cover points, each of the 9 exclusion rules matching lines with coverage points | `make coverage` in `.ci/run` on 1a10f89, every case of its list (43 cases) |
 | RTL mutants killed by the named test | 30 of 32 killed, 2 proved equivalent (`verifier.01`, `sched.05`), none waived or open | `make mutants` in `.ci/run` on 1a10f89, every row |
 | Snapshot copy within 4,096 cycles | 177 cycles (2 ports, 256 flows) and 249 cycles (default), worst 1,959 at full load on one flow in the unit test | `make test` (`test_top_rx_snapshot`, `test_stats`) |
-| 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | missed: -423.9 ps by the timing report at the worst of 248 failing endpoints, met with +4.2 ps by the estimate (see Synthesis below and the known issues) | `make synth` on ca53fbd |
+| 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | met: +8.4 ps by the timing report, no failing endpoint, +41.7 ps by the estimate (see Synthesis below and the known issues) | `make synth` on 85b93bf |
 
 ### Synthesis
 
 Synthesis maps the default configuration (8 ports, 512 flows a port, window
 64, register-file macros) to the ASAP7 slow corner at 2,604 ps with the
 constraints of `syn/jtg_top.sdc`. Two slack figures are reported. The timing
-report takes an ideal clock and wires by fan-out, before any repair. The
-estimate is the synthesis tool's model of the layout (wires, clock tree and
-port buffers), which it optimizes against, so a met unit shows a small
-positive estimate. `make synth-unit UNIT=x` synthesizes one unit as the top
-under the same constraints, so its ports get the chip's input and output
-budgets of 30 % of the cycle each.
+report takes an ideal clock and wires by fan-out. The estimate is the
+synthesis tool's model of the layout (wires, clock tree and port buffers),
+which it optimizes against. `make synth` and `make synth-unit` build the
+buffer trees of every net to 16 or more data pins in synthesis, where
+synthesis would otherwise leave them to layout and the timing report would
+time them unbuffered, and aim at paths 5 % shorter than the period (tools
+README, Settings). The synthesis before layout keeps the default settings.
+`make synth-unit UNIT=x` synthesizes one unit as the top under the same
+constraints, so its ports get the chip's input and output budgets of 30 % of
+the cycle each.
 
-| Unit | Cells | Macros | Area (um2) | Slack, timing report (ps) | Slack, estimate (ps) | Worst path of the timing report | Slack in the whole design, timing report (ps), by `make synth` on ca53fbd | Measured by |
+| Unit | Cells | Macros | Area (um2) | Slack, timing report (ps) | Slack, estimate (ps) | Worst path of the timing report | Slack in the whole design, timing report (ps), by `make synth` on 85b93bf | Measured by |
 |---|---|---|---|---|---|---|---|---|
-| `jtg_sched` | 313,437 | 126 | 76,726 | -94.6 | 37.5 | `u_select.sel_flow_o` to `u_order.eligible_next_o`, 42 levels | -423.9 | `make synth-unit UNIT=jtg_sched` on 730ccdc |
-| `jtg_builder` | 9,471 | 0 | 1,461 | 188.9 | 272.4 | `desc_i` to `staged_due_ok_q`, 36 levels | 246.2 | `make synth-unit UNIT=jtg_builder` on 730ccdc |
-| `jtg_verifier` | 12,298 | 0 | 1,842 | 505.3 | 149.2 | `in_cell_q` to `crc_q`, 22 levels | 374.6 | `make synth-unit UNIT=jtg_verifier` on 730ccdc |
-| `jtg_timebase` | 3,751 | 0 | 691 | 315.3 | 451.8 | `arm_i` to `g_event[0].u_event.low_reached_q`, 22 levels | 258.3 | `make synth-unit UNIT=jtg_timebase` on 730ccdc |
-| `jtg_credit` | 23,597 | 0 | 3,024 | 107.9 | 274.6 | `port_idle_i` to `g_port[7].u_port.drain_q`, 29 levels | 458.3 | `make synth-unit UNIT=jtg_credit` on 730ccdc |
-| `jtg_control` | 39,960 | 0 | 5,426 | 793.2 | 123.6 | `u_axil.read_addr_q` to `u_axil.rdata_q`, 23 levels | 137.9 | `make synth-unit UNIT=jtg_control` on 730ccdc |
-| `jtg_checker` | 9,761 | 14 | 5,049 | 66.7 | 74.0 | `u_slow_queue.head_q` to `u_slow_queue.stored_q`, 41 levels | 69.0 | `make synth-unit UNIT=jtg_checker` on 730ccdc |
-| `jtg_slowpath` | 42,036 | 0 | 6,094 | 186.4 | 143.3 | `g_port[3].u_stage.read_pointer_q` to `move_record_q`, 32 levels | 348.4 | `make synth-unit UNIT=jtg_slowpath` on 730ccdc |
-| `jtg_stats` | 52,738 | 58 | 24,154 | 102.5 | 8.3 | `rx_event_i` to `u_ports.snap_q[12]`, 29 levels | 231.3 | `make synth-unit UNIT=jtg_stats` on 730ccdc |
+| `jtg_sched` | 339,758 | 126 | 79,696 | 106.4 | 102.8 | `u_select.sel_read_flow_o` to `u_order.eligible_next_o`, 39 levels | 8.4 | `make synth-unit UNIT=jtg_sched` on 85b93bf |
+| `jtg_builder` | 9,465 | 0 | 1,460 | 235.5 | 203.0 | `desc_i` to `staged_due_ok_q`, 32 levels | 145.5 | `make synth-unit UNIT=jtg_builder` on 154e2fd |
+| `jtg_verifier` | 12,141 | 0 | 1,818 | 564.8 | 75.8 | `in_cell_q` to `crc_q`, 18 levels | 448.7 | `make synth-unit UNIT=jtg_verifier` on 154e2fd |
+| `jtg_timebase` | 3,751 | 0 | 691 | 346.6 | 348.0 | `arm_i` to `g_event[1].u_event.low_reached_q`, 21 levels | 376.7 | `make synth-unit UNIT=jtg_timebase` on 154e2fd |
+| `jtg_credit` | 23,572 | 0 | 3,024 | 392.9 | 416.2 | `port_idle_i` to `g_port[7].u_port.drain_q`, 24 levels | 470.9 | `make synth-unit UNIT=jtg_credit` on 154e2fd |
+| `jtg_control` | 39,962 | 0 | 5,426 | 749.7 | 382.1 | `u_axil.read_addr_q` to `u_axil.rdata_q`, 24 levels | 250.9 | `make synth-unit UNIT=jtg_control` on 154e2fd |
+| `jtg_checker` | 9,788 | 14 | 5,050 | 346.5 | 102.4 | `u_slow_queue.head_q` to `u_own_queue.stored_q`, 42 levels | 165.9 | `make synth-unit UNIT=jtg_checker` on 154e2fd |
+| `jtg_slowpath` | 42,058 | 0 | 6,098 | 187.4 | 69.9 | `g_port[2].u_stage.read_pointer_q` to `bank_full_q`, 38 levels | 398.9 | `make synth-unit UNIT=jtg_slowpath` on 154e2fd |
+| `jtg_stats` | 52,475 | 58 | 24,151 | 118.5 | 49.1 | `rx_event_i` to `u_ports.snap_q[8]`, 30 levels | 316.7 | `make synth-unit UNIT=jtg_stats` on 154e2fd |
 
-The unit rows come from `make synth-unit` on the RTL of 730ccdc, which was
-not re-run on ca53fbd. The scheduler alone missed there by the timing report
-on the path from the registered selection to the order stage's eligibility of
-the successor, which met in the whole design of 730ccdc. The column of the
-whole design and the figures below come from `make synth` on ca53fbd, which
-writes the worst path ending in each unit to `build/synth/summary.txt` and
-`build/synth/timing_units.rpt`, and the worst 20,000 failing endpoints to
-`build/synth/failing.rpt`. It ran with two threads (`SYNTH_THREADS=2`) and
-needed 17.3 GB. A run with the default four threads needed more than 20 GB,
-gave the same timing and failing endpoint reports, and was stopped for want
-of memory while it wrote its unit report.
+The unit rows other than `jtg_sched` were measured on 154e2fd, whose RTL of
+those units is that of 85b93bf. One port's scheduler with the default
+settings of synthesis (`make synth-unit UNIT=jtg_sched SYNTH_TIMING_WORDS=`
+on 154e2fd) meets by 32.9 ps by the timing report and by 107.3 ps by the
+estimate. The
+column of the whole design and the figures below come from `make synth`,
+which writes the worst path ending in each unit to `build/synth/summary.txt`
+and `build/synth/timing_units.rpt`, and the worst 20,000 failing endpoints to
+`build/synth/failing.rpt`. It ran with two threads (`SYNTH_THREADS=2`) in
+11.5 minutes and needed 16.7 GB. With the default four threads it needs more
+than 20 GB.
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Cells | 3,450,583, of which 544,290 flip-flops | `make synth` on ca53fbd |
-| Macros | 1,584 | `make synth` on ca53fbd |
-| Area | 906,775 um2 | `make synth` on ca53fbd |
-| Worst slack, timing report | -423.9 ps, port 3's wheel, from the scanner's run cycle copy (`u_wheel.u_scan_slot.out_q`) through the 1,024-way read of the fine slots' live bits to `u_wheel.scan_live_q`, 13 levels | `make synth` on ca53fbd |
-| Worst slack, estimate | +4.2 ps, a statistics pipeline register (`u_flow.s2_hit1_q`) to the next stage (`u_flow.s3_result_q`) | `make synth` on ca53fbd |
-| Failing endpoints of the timing report | 248, every one in the flow schedulers of ports 1 to 4, total negative slack -45,244.8 ps (see the known issues) | `make synth` on ca53fbd |
+| Cells | 3,474,395, of which 553,186 registers | `make synth` on 85b93bf |
+| Macros | 1,584 | `make synth` on 85b93bf |
+| Area | 910,880 um2 | `make synth` on 85b93bf |
+| Worst slack, timing report | +8.4 ps, port 3, from a holding entry's one-hot channel (`u_hold.channel_hot_q`) through the select stage's search to the selection's due (`u_select.sel_due_o`), 32 levels | `make synth` on 85b93bf |
+| Worst slack, estimate | +41.7 ps, a statistics pipeline register (`u_flow.s2_hit1_q`) to the next stage (`u_flow.s3_carry_q`) | `make synth` on 85b93bf |
+| Failing endpoints of the timing report | none | `make synth` on 85b93bf |
 
 ### Netlist simulation
 
@@ -301,10 +301,9 @@ The synthesis netlist of the whole top at the smallest configuration runs the
 top-level test `BackToBack64` in the simulator in four states from X, with the
 PDK's cell models (`make netlist-test`). Every top-level test checks in a
 four-state run that the control outputs (every valid, ready and `irq_o`) are
-known from reset on. On the RTL of ca53fbd the netlist (567,904 cells)
-passes, control outputs included, in 923 s of simulation for 23,486 ns of
-simulated time. On 730ccdc the netlist had 559,636 cells and its simulation
-took 36 minutes.
+known from reset on. On the RTL of 85b93bf the netlist (568,300 cells)
+passes, control outputs included, in 847 s of simulation for 23,486 ns of
+simulated time.
 
 ## Known issues
 
