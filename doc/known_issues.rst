@@ -10,7 +10,7 @@ and of the layout rows of the units whose logic changed come from the RTL of
 85b93bf. The other layout rows come from ``make pnr`` and ``make pnr-equiv``
 on ca53fbd, whose logic of those units is the same. The figures of the CI run
 (``make test``, ``make formal``, ``make coverage`` and ``make mutants``, on
-1a10f89) come from the RTL of ca53fbd.
+7deecd4) come from the RTL of 85b93bf.
 
 Timing and area
 ---------------
@@ -189,18 +189,18 @@ Verification
        a wrap of either wheel (Formal proofs, section Limits). The proof also
        takes no flow write from the run start until the scan runs, although the
        unit allows them. With flow writes in every cycle its tasks run far
-       past the time limits of ``make formal``. In the CI run on 1a10f89 (the
-       RTL of ca53fbd) each of its nine tasks took 98 s to 216 s of
+       past the time limits of ``make formal``. In the CI run on 7deecd4 (the
+       RTL of 85b93bf) each of its nine tasks took 101 s to 239 s of
        processor time, of the 900 s that ``make formal`` allows each process.
    * - A CI run on two cores may come close to the two hours that CI allows
-     - No CI run on two cores was made. The clean-clone run on 1a10f89 (the
-       RTL of ca53fbd) on eight cores (README, Running) used 11,319 s of
-       processor time: lint 572 s, the simulator's tests 1,557 s, formal
-       1,864 s, coverage 7,102 s and mutants 224 s. Spread over two cores that
-       is some 5,700 s of the 7,200 s limit, short of the margin aimed at and
+     - No CI run on two cores was made. The clean-clone run on 7deecd4 (the
+       RTL of 85b93bf) on eight cores (README, Running) used 12,889 s of
+       processor time: lint 656 s, the simulator's tests 1,873 s, formal
+       1,900 s, coverage 8,203 s and mutants 252 s. Spread over two cores that
+       is some 6,450 s of the 7,200 s limit, short of the margin aimed at and
        not the half hour aimed at. Coverage takes most of it, with the
-       Verilator builds of the eight-port design (751 s) and of the
-       four-port design (459 s) in that run. The Verilator run of
+       Verilator builds of the eight-port design (804 s) and of the
+       four-port design (488 s) in that run. The Verilator run of
        ``test_sched_long`` takes three times the simulator's time for reasons
        not yet found.
    * - The unit tests of a migration held open by placements need 512 flows

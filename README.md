@@ -27,7 +27,7 @@ that synthesis times alone build the buffer trees of wide nets and aim 5 %
 under the period (see Synthesis and the known issues).
 
 The CI steps (`make lint`, `make test`, `make elab`, `make formal`, `make
-coverage` and `make mutants`) ran on 1a10f89, which has the RTL of ca53fbd
+coverage` and `make mutants`) ran on 7deecd4, which has the RTL of 85b93bf
 (see Running). Every unit and feature of the requirements is built and runs at
 the top level, and no data corruption is known. Two limits of the emission
 rule for flows rewritten during a run are listed in the known issues.
@@ -133,12 +133,11 @@ formal` runs as many proof tasks at a time as there are cores, and limits each
 process of a task by its processor time, so a loaded machine does not stop a
 proof. Each step prints its wall and processor time.
 
-A clean-clone CI run on 1a10f89 (the RTL of ca53fbd) with an empty HOME, on
-eight cores (`bash .ci/run`), took 1,474 s and passed 225 checks: lint 142 s
-(572 s of processor time), the simulator's tests 380 s (1,557 s, 173 cases),
-elaboration 29 s, formal 709 s (1,864 s), coverage beside them 1,270 s
-(7,102 s, 43 cases) and mutants 58 s (224 s). The layouts and the synthesis
-of the release ran beside it. No run on two cores was made.
+A clean-clone CI run on 7deecd4 (the RTL of 85b93bf) with an empty HOME, on
+eight cores (`bash .ci/run`), took 1,475 s and passed 225 checks: lint 160 s
+(656 s of processor time), the simulator's tests 409 s (1,873 s, 173 cases),
+elaboration 11 s, formal 570 s (1,900 s), coverage beside them 1,250 s
+(8,203 s, 43 cases) and mutants 61 s (252 s). No run on two cores was made.
 
 ## Parameters
 
@@ -227,8 +226,8 @@ by synthesis of the top (see the known issues).
 ## Measured results
 
 The rows measured by `make test`, `make formal`, `make coverage` and `make
-mutants` come from a run of `.ci/run` on a clean clone of 1a10f89 (the RTL of
-ca53fbd) on eight cores, which passed 225 checks in 1,474 s, and the clock
+mutants` come from a run of `.ci/run` on a clean clone of 7deecd4 (the RTL of
+85b93bf) on eight cores, which passed 225 checks in 1,475 s, and the clock
 from `make synth`.
 
 | Target | Result | Measured by |
@@ -241,8 +240,8 @@ from `make synth`.
 | A cell lagging its due by more than 2^31 cycles is still ordered and sent correctly | the scheduler's due compares proved exact for any two run cycles less than 2^47 apart, across 2^47 and 2^48 | `make formal` (`jtg_sched_compare`) |
 | The slow path moves records in arrival order to their own bank, loses and duplicates none, and delivers each within its bound | full proof by k-induction at 2 ports and 2 flows a port | `make formal` (`jtg_slowpath`) |
 | Every enabled flow is linked exactly once in the scheduler, none is lost or linked twice, and a due offer with credit is committed | bounded proof to 26 cycles at 4 flows, 2 channels and a 32-slot fine wheel, with flow writes held off until the scan runs | `make formal` (`jtg_sched_list`) |
-| Line and branch coverage at least 90%, every cover point of the test plan hit, every exclusion used | 99.7% of lines (3,197 of 3,207), 99.1% of branches (1,181 of 1,192), 23 of 23 cover points, each of the 9 exclusion rules matching lines with coverage points | `make coverage` in `.ci/run` on 1a10f89, every case of its list (43 cases) |
-| RTL mutants killed by the named test | 30 of 32 killed, 2 proved equivalent (`verifier.01`, `sched.05`), none waived or open | `make mutants` in `.ci/run` on 1a10f89, every row |
+| Line and branch coverage at least 90%, every cover point of the test plan hit, every exclusion used | 99.7% of lines (3,308 of 3,318), 99.2% of branches (1,202 of 1,212), 23 of 23 cover points, each of the 9 exclusion rules matching lines with coverage points | `make coverage` in `.ci/run` on 7deecd4, every case of its list (43 cases) |
+| RTL mutants killed by the named test | 30 of 32 killed, 2 proved equivalent (`verifier.01`, `sched.05`), none waived or open | `make mutants` in `.ci/run` on 7deecd4, every row |
 | Snapshot copy within 4,096 cycles | 177 cycles (2 ports, 256 flows) and 249 cycles (default), worst 1,959 at full load on one flow in the unit test | `make test` (`test_top_rx_snapshot`, `test_stats`) |
 | 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | met: +8.4 ps by the timing report, no failing endpoint, +41.7 ps by the estimate (see Synthesis below and the known issues) | `make synth` on 85b93bf |
 
