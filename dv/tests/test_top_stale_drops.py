@@ -1,0 +1,271 @@
+import random
+
+import pyuvm
+
+from dv.env.jtg_env import JtgTest
+from dv.model.cell import decode_header
+from dv.model.emission import TABLE_WRITE_DELAY, FlowConfig, Profile, cycles
+
+PARAMETER_SETS = [dict(NUM_PORTS=2, FLOWS_PER_PORT=64, WINDOW=32)]
+TIMEOUT_S = 600
+
+TX_DROPPED = 14
+# counters of a cell are readable this long after its last beat
+COUNTER_LAG = 160
+
+
+class StaleDropTest(JtgTest):
+    """Port 0 only. The checks are properties of the monitored cells and of the registers, and the
+    reference model is not compared, so they hold whatever the cycle of each drop."""
+
+    CYCLE_LIMIT = 20_000
+
+    async def program(self, profiles, flows, credits):
+        await self.wait_init()
+        for index, profile in enumerate(profiles):
+            await self.write_profile(index, profile)
+        await self.apply_profiles()
+        await self.setup_flows(flows, credit=0)
+        for channel, value in credits.items():
+            await self.set_credit(0, channel, value)
+
+    def cells(self, tag):
+        """(seq, channel, first-beat accept run cycle) of every cell of the tag sent on port 0."""
+        found = []
+        for record in self.bench.tx.cells[0]:
+            header = decode_header(record["data"])
+            if header.tag == tag:
+                found.append((header.seq, header.channel, record["first"] - self.n0))
+        return found
+
+    async def dropped(self):
+        words = await self.regs.table_read("PORT_LIVE", TX_DROPPED, 2)
+        return words[0] | (words[1] << 32)
+
+
+class MovedBehindWaitingCells(StaleDropTest):
+    """Flows wait on channel 2, which has no credit. Flow 56 waits there behind them and is moved by an
+    entry write to channel 5, with credit. Its stale cell must leave without a credit, and the flow must
+    then send from the new entry at the ideal times of the old cell onwards, 10 cycles apart."""
+
+    SEED = 43
+    GAP = 10
+    STARVED = 2
+    MOVED_TO = 5
+    MOVED = 56
+    # (flow, start offset) of the cells ahead of flow 56
+    AHEAD = [(4, 0)]
+    MOVED_OFFSET = 20
+    # flows enabled during the run instead, so their first cells go to the late queue
+    ENABLE_IN_RUN = False
+    WRITE_AT = 102
+    # first cell on channel 5 at most this long after the write, or after the old due if later
+    FIRST_BOUND = 40
+    WATCH = 400
+    LEAST = 35
+
+    def entry(self, flow, channel, offset=0, seed=0):
+        return FlowConfig(enable=True, tag=flow, channel=channel, profile=0, start_offset=offset, seed=seed)
+
+    async def scenario(self):
+        board = self.scoreboard
+        flows = {}
+        if not self.ENABLE_IN_RUN:
+            for flow, offset in self.AHEAD + [(self.MOVED, self.MOVED_OFFSET)]:
+                flows[flow] = self.entry(flow, self.STARVED, offset)
+        await self.program([Profile(length=64, a=cycles(self.GAP))], flows, {self.STARVED: 0, self.MOVED_TO: 100})
+        n0 = await self.start_run()
+        await self.bench.wait_cycle(n0)
+
+        # first cells of enables are due 2 cycles after the write, inside the placement threshold
+        ideal = (self.MOVED_OFFSET, self.MOVED_OFFSET)
+        if self.ENABLE_IN_RUN:
+            for flow, _ in self.AHEAD:
+                await self.timed_flow_write(flow, self.entry(flow, self.STARVED))
+            _, accepted, idle = await self.timed_flow_write(self.MOVED, self.entry(self.MOVED, self.STARVED))
+            ideal = (accepted + TABLE_WRITE_DELAY + 2 - n0, idle + 2 - n0)
+
+        moved = self.entry(self.MOVED, self.MOVED_TO, seed=1)
+        board.expect(moved.to_words()[:4] == [0x0038_000B, 0, 0, 1], f"new entry {moved.to_words()[:4]}")
+        at = None if self.ENABLE_IN_RUN else n0 + self.WRITE_AT - self.command_lead()
+        _, accepted, idle = await self.timed_flow_write(self.MOVED, moved, at=at)
+        # performed no earlier than 4 cycles after its TBL_CMD write is accepted
+        write = accepted + TABLE_WRITE_DELAY - n0
+        due_by = max(write, ideal[1])
+        if ideal[1] < write:
+            await self.bench.wait_cycle(n0 + write + self.WATCH + 10)
+        else:
+            await self.bench.wait_cycle(n0 + due_by + self.FIRST_BOUND + self.WATCH + 10)
+        await self.bench.wait_cycles(COUNTER_LAG)
+        dropped = await self.dropped()
+
+        sent = self.cells(self.MOVED)
+        first = sent[0][2] if sent else None
+        board.notes.append(f"write of flow {self.MOVED} accepted in run cycle {accepted - n0}, TBL_CMD idle in"
+                           f" {idle - n0}, old ideal time {ideal}, first cell (seq, channel, accept) {sent[:1]},"
+                           f" {len(sent)} cells, TX_DROPPED {dropped}")
+        board.expect(dropped == 1, f"TX_DROPPED of port 0 is {dropped}, the one stale cell of flow {self.MOVED}"
+                                   f" wanted")
+        board.expect(all(channel == self.MOVED_TO for _, channel, _ in sent),
+                     f"flow {self.MOVED} sent on channels {sorted({cell[1] for cell in sent})}")
+        seqs = [seq for seq, _, _ in sent]
+        board.expect(seqs == list(range(len(seqs))), f"flow {self.MOVED} sent sequences {seqs[:6]}..., from the new"
+                                                     f" entry's 0 wanted")
+        for flow, _ in self.AHEAD:
+            board.expect(not self.cells(flow), f"flow {flow} sent {len(self.cells(flow))} cells without credit")
+
+        # the replacement keeps the stale cell's ideal time, so nothing goes before it
+        board.expect(first is None or first >= ideal[0], f"flow {self.MOVED}: first cell in run cycle {first},"
+                                                         f" before its ideal time {ideal[0]}")
+        board.expect(first is not None and first <= due_by + self.FIRST_BOUND,
+                     f"flow {self.MOVED}: first cell on channel {self.MOVED_TO} in run cycle {first}, write from"
+                     f" {write}, wanted by {due_by + self.FIRST_BOUND}")
+        start = write if ideal[1] < write else (first if first is not None else due_by + self.FIRST_BOUND)
+        end = start + self.WATCH
+        watched = [cell for cell in sent if start < cell[2] <= end]
+        board.notes.append(f"flow {self.MOVED}: {len(watched)} cells in run cycles {start} to {end}")
+        board.expect(len(watched) >= self.LEAST, f"flow {self.MOVED}: {len(watched)} cells in run cycles {start}"
+                                                 f" to {end}, at least {self.LEAST} wanted")
+
+        # cells catch up at one in 2 cycles, so by the end the count is that of the ideal times within one
+        by_end = len([cell for cell in sent if cell[2] <= end])
+        low = (end - ideal[1]) // self.GAP + 1
+        high = (end - ideal[0]) // self.GAP + 1
+        board.expect(low - 1 <= by_end <= high + 1, f"flow {self.MOVED}: {by_end} cells by run cycle {end},"
+                                                    f" {low} to {high} ideal times")
+
+
+@pyuvm.test()
+class MovedSecondInWheelQueue(MovedBehindWaitingCells):
+    """The stale cell is the second of channel 2's wheel queue, behind flow 4's cell."""
+
+
+@pyuvm.test()
+class MovedDeepInWheelQueue(MovedBehindWaitingCells):
+    """The stale cell is the fourth of channel 2's wheel queue."""
+
+    SEED = 47
+    AHEAD = [(4, 0), (9, 5), (17, 10)]
+
+
+@pyuvm.test()
+class MovedInLateQueue(MovedBehindWaitingCells):
+    """Flows 4, 9, 17 and then 56 are enabled on channel 2 during the run with start offset 0.
+
+    Each first cell is placed 3 or 4 cycles after its write, due 2 cycles after it, so it goes to the
+    holding set and at once to the late queue, in the order of the writes, and none leaves for want of
+    credit. Flow 56's cell is the fourth of the late queue when it is made stale.
+    """
+
+    SEED = 53
+    AHEAD = [(4, 0), (9, 0), (17, 0)]
+    ENABLE_IN_RUN = True
+
+
+@pyuvm.test()
+class MovedBeforeItsDue(MovedBehindWaitingCells):
+    """Flow 56's cell is due in run cycle 3000 and is made stale in the wheel about 2900 cycles before it
+    reaches the choice, behind flow 4's cell.
+
+    The bound of 1,200 cycles after the old due is a loose one. Over it the flow falls 120 cells
+    behind, which it makes up at one cell in 2 cycles well inside the watch.
+    """
+
+    SEED = 59
+    MOVED_OFFSET = 3000
+    WRITE_AT = 100
+    FIRST_BOUND = 1200
+
+
+class RewritesBesideACreditedFlow(StaleDropTest):
+    """Flows whose cells wait on channels without credit are rewritten again and again, so each write
+    leaves a stale cell that is dropped without a credit. Flow 37 is alone on channel 5 with credit and
+    a gap of 20.5 cycles, and every one of its first beats must be accepted 0 to 1 cycle after its ideal
+    time 3 + 20.5 k, so its slip counters stay zero."""
+
+    SEED = 61
+    CREDITED = 37
+    CREDITED_CHANNEL = 5
+    # ideal times in half cycles
+    OFFSET_HALVES = 6
+    GAP_HALVES = 41
+    # (flow, channel) of the rewritten flows
+    REWRITTEN = [(12, 2)]
+    WRITES = 130
+    SPACING = 40
+
+    def entry(self, flow, channel, seed):
+        return FlowConfig(enable=True, tag=flow, channel=channel, profile=0, seed=seed)
+
+    async def scenario(self):
+        board = self.scoreboard
+        profiles = [Profile(length=64, a=cycles(10)), Profile(length=64, a=cycles(self.GAP_HALVES / 2))]
+        flows = {flow: self.entry(flow, channel, 1) for flow, channel in self.REWRITTEN}
+        flows[self.CREDITED] = FlowConfig(enable=True, tag=self.CREDITED, channel=self.CREDITED_CHANNEL, profile=1,
+                                          start_offset=self.OFFSET_HALVES // 2)
+        credits = {channel: 0 for _, channel in self.REWRITTEN}
+        credits[self.CREDITED_CHANNEL] = 4000
+        await self.program(profiles, flows, credits)
+        n0 = await self.start_run()
+        await self.bench.wait_cycle(n0 + 10)
+
+        spacing = random.Random(self.SEED)
+        written = [None] * 4
+        writes = []
+        for number in range(self.WRITES):
+            flow, channel = self.REWRITTEN[number % len(self.REWRITTEN)]
+            await self.bench.wait_cycles(spacing.randint(0, self.SPACING))
+            _, accepted, idle = await self.timed_flow_write(flow, self.entry(flow, channel, number + 2),
+                                                            written=written)
+            writes.append((flow, accepted, idle))
+        end = self.cycle - n0
+        await self.bench.wait_cycles(COUNTER_LAG)
+        dropped = await self.dropped()
+        slip = await self.regs.table_read("SLIP", self.CREDITED, 4)
+
+        # a drop comes within a few cycles of w + 3, so a write performed 8 or more cycles after the
+        # one before it finds the replacement of the last drop formed and makes it stale
+        closest = {}
+        for flow, _, _ in writes:
+            own = [(accepted, idle) for other, accepted, idle in writes if other == flow]
+            closest[flow] = min(later[0] + TABLE_WRITE_DELAY - earlier[1] for earlier, later in zip(own, own[1:]))
+        board.notes.append(f"{len(writes)} writes in run cycles {writes[0][1] - n0} to {end}, closest of one flow"
+                           f" {closest} cycles apart, TX_DROPPED {dropped}, slip table of flow {self.CREDITED}"
+                           f" {slip}")
+        board.expect(min(closest.values()) >= 8, f"writes of one flow only {closest} cycles apart")
+        board.expect(dropped == len(writes), f"TX_DROPPED of port 0 is {dropped}, one drop for each of the"
+                                             f" {len(writes)} writes wanted")
+        for flow, _ in self.REWRITTEN:
+            board.expect(not self.cells(flow), f"flow {flow} sent {len(self.cells(flow))} cells without credit")
+
+        sent = [cell for cell in self.cells(self.CREDITED) if cell[2] <= end]
+        seqs = [seq for seq, _, _ in sent]
+        board.expect(seqs == list(range(len(seqs))), f"flow {self.CREDITED} sent sequences {seqs[:6]}...")
+        late = []
+        for seq, _, accept in sent:
+            # accept minus ideal time, in half cycles
+            lag = 2 * accept - self.OFFSET_HALVES - self.GAP_HALVES * seq
+            if not 0 <= lag <= 2:
+                late.append((seq, accept, lag / 2))
+        board.notes.append(f"flow {self.CREDITED}: {len(sent)} cells by run cycle {end}, {len(late)} not 0 to 1"
+                           f" cycle after the ideal time, first (seq, accept, lag) {late[:4]}")
+        board.expect(not late, f"flow {self.CREDITED}: {len(late)} of {len(sent)} first beats not accepted 0 to 1"
+                               f" cycle after the ideal time, first (seq, accept run cycle, lag) {late[:4]}")
+        board.expect(slip[:3] == [0, 0, 0], f"flow {self.CREDITED}: slip table (slipped cells, sum, largest, sent)"
+                                            f" {slip}, no slip wanted")
+        ideal = (2 * end - self.OFFSET_HALVES) // self.GAP_HALVES + 1
+        board.expect(abs(len(sent) - ideal) <= 1, f"flow {self.CREDITED}: {len(sent)} cells by run cycle {end},"
+                                                  f" {ideal} ideal times")
+
+
+@pyuvm.test()
+class DropsBesideACreditedFlow(RewritesBesideACreditedFlow):
+    """Flow 12 on channel 2 is rewritten 130 times."""
+
+
+@pyuvm.test()
+class DropsOfTwoFlowsBesideACreditedFlow(RewritesBesideACreditedFlow):
+    """Flows 12 on channel 2 and 20 on channel 3 are rewritten in turn, 65 times each."""
+
+    SEED = 67
+    REWRITTEN = [(12, 2), (20, 3)]
