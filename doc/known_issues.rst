@@ -121,10 +121,9 @@ Timing and area
 Function
 --------
 
-No functional fault of the current build is known, and
-``dv/known_failing.txt`` lists no test. Two limits of the emission rule are
-listed here, because one can hold a flow back for good and the other can delay
-a cell with credit.
+Two faults of the emission rule for flows rewritten during a run are known. The
+six cases of ``test_top_stale_drops`` fail on them and are listed in
+``dv/known_failing.txt``. No other functional fault is known.
 
 .. list-table::
    :header-rows: 1
@@ -137,14 +136,15 @@ a cell with credit.
        the middle of a list. It is dropped without credit only once it is its
        channel's offer. If a cell of another flow ahead of it waits for credit
        that never returns, the written flow sends nothing until a stop
-       (interface specification, Emission rule).
+       (``MovedSecondInWheelQueue``, ``MovedDeepInWheelQueue``,
+       ``MovedInLateQueue``, ``MovedBeforeItsDue``).
    * - A drop without credit can delay a cell with credit by one cycle
      - A stale cell on a channel without credit is dropped only in a cycle in
        which no channel with credit offers, but the drop blocks the next cycle
        as any commit does. A cell that first becomes an offer in that cycle is
-       chosen one cycle later, and its first beat can slip by one cycle.
-       Avoiding it would need the eligibility of the cycle after the choice in
-       the select stage, a third due compare for each item of the order stage.
+       chosen one cycle later, and its first beat is accepted 1.5 cycles after
+       its ideal time (``DropsBesideACreditedFlow``,
+       ``DropsOfTwoFlowsBesideACreditedFlow``).
 
 Verification
 ------------

@@ -495,6 +495,38 @@ choice, one in the forming cycle of the next cell, a second write in the forming
 cycle of a replacement, and enables performed one and two cycles after their
 drop.
 
+Stale cells
+-----------
+
+``test_top_stale_drops`` checks the requirements for flows rewritten during a
+run without the model, from the cells seen on the link and the registers, so it
+holds whatever cycle each drop takes. On port 0, channel 2 has no credit and
+channel 5 has credit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Traffic and checks
+   * - ``MovedSecondInWheelQueue``, ``MovedDeepInWheelQueue``
+     - Flow 56 waits on channel 2 behind one or three other flows' cells in the
+       wheel queue and is moved to channel 5 by a write. ``TX_DROPPED`` counts
+       one drop, flow 56 sends its first cell on channel 5 within 40 cycles of
+       the write and from then on one cell for each ideal time of the old
+       cell's sequence, within one cell, and the flows ahead send nothing.
+   * - ``MovedInLateQueue``
+     - The same with the cells enabled during the run, so that they wait in the
+       late queue.
+   * - ``MovedBeforeItsDue``
+     - Flow 56 is written while its cell is 2,900 cycles ahead of its due in the
+       wheel. Its first cell on channel 5 comes within 1,200 cycles of the old
+       due.
+   * - ``DropsBesideACreditedFlow``, ``DropsOfTwoFlowsBesideACreditedFlow``
+     - One or two flows on channels without credit are rewritten 130 times, 0 to
+       40 cycles apart, beside flow 37 on channel 5 with a gap of 20.5 cycles.
+       Every first beat of flow 37 is accepted 0 to 1 cycle after its ideal
+       time, its slip table stays zero, and ``TX_DROPPED`` counts every write.
+
 Profile state
 -------------
 
