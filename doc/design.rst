@@ -180,10 +180,11 @@ Pipeline
        flop arrays
      - low 40 bits of ``I + G``, wheel read for a far placement
 
-The choice never commits in two consecutive cycles, because a chosen cell cannot
-present its first beat in the cycle after its choice and a drop blocks the next
-cycle. Every cycle runs an order and a select stage. A select result is used only
-when its commit cycle may choose.
+Two choices never commit in consecutive cycles, because a chosen cell cannot
+present its first beat in the cycle after its choice. A drop can commit in the
+cycle after a choice or a drop, and a choice in the cycle after a drop (see Drop
+cycles and purges). Every cycle runs an order and a select stage. A select
+result is used only when its commit cycle may choose or drop.
 
 Queue heads
 ~~~~~~~~~~~
@@ -446,13 +447,15 @@ first slot. The bound follows from three facts.
   so a migration that moves ``W`` cells opens its block in ``X <= T + 6 + W``,
   and the next trigger is at most ``W + 8`` cycles after ``T``.
 * Two cells of one flow are placed only with a commit of the first cell
-  between them, and commits are at least two cycles apart. A cell due in block
-  ``m0`` or later is committed no earlier than run cycle ``256 m0 - 2``.
+  between them. A drop's replacement keeps the dropped cell's due, which is at
+  most two cycles after the drop, so it is never placed into a block being
+  migrated. Choices are at least two cycles apart. A cell due in block ``m0`` or
+  later is chosen no earlier than run cycle ``256 m0 - 2``.
 
 Take a run of back-to-back migrations of blocks ``m0`` to ``m0 + k``, each but the
 first triggered by the end of the one before, and the first triggered on time
 in ``256 m0 - 774``. The number of cells they move is at most ``512 + C``, where
-``C`` is the number of commits from ``256 m0 - 2`` to the opening ``X`` of block
+``C`` is the number of choices from ``256 m0 - 2`` to the opening ``X`` of block
 ``m0 + k``, and ``X <= 256 m0 - 768 + 8 k + 512 + C``. If ``X < 256 m0 - 2``, then
 ``C = 0`` and ``X <= 256 m0 - 256 + 8 k``. Otherwise ``C <= (X - 256 m0 + 4) / 2``,
 which gives ``X <= 256 m0 - 508 + 16 k``, and this is at least ``256 m0 - 2``
@@ -656,32 +659,135 @@ and forms the new one from the written entry, the start forms a flow from its
 entry as written up to the slot, and no write is performed while an enable is
 pending.
 
-A drop without credit takes two commit cycles, so it must not take them from a
-cell with credit. The select stage therefore ranks the stale offers of channels
-without credit below every offer of a channel with credit. The credited set is
-the old candidate set, the offering channels with the predicted credit flag, and
-does not wait for the head choice. Each channel's drop bit is formed for both heads, the wheel head's
-eligibility and flag, and the late head's presence and the flag of the picked
-late item, found from the late pick in the same way as the late head's order
-bits. The head choice of step 3 picks one, beside its pick of the offer order.
-The candidates are the credited set when it is not empty and the drop bits
-otherwise, so the winner search starts no later than before. A drop can still
-delay a cell with credit by one cycle, when that cell first becomes a candidate
-in the cycle after the drop, which the commit of the drop blocks.
+A stale offer on a channel with credit is one of the credited set and can win
+the choice by due order. Every stale offer also sets its channel's drop bit,
+formed for both heads (the wheel head's eligibility and flag, and the late head's
+presence and the flag of the picked late item, found from the late pick in the
+same way as the late head's order bits). The head choice of step 3 picks one,
+beside its pick of the offer order.
 
-A selection that a stale flag made without credit always ends in a drop.
-``stale_q`` of a flow is cleared only by the drop of its one cell and by the
-clear after a stop, so the commit of ``s + 1`` still finds the bit set, and the commit stage
-checks by assertion that every commit without credit is a drop. A stale cell in
-a position behind another cell of its channel is not seen by the flags and
-waits for the cells ahead of it (see the known issues).
+A selection of a stale cell always ends in a drop. ``stale_q`` of a flow is
+cleared only by the drop of its one cell and by the clear after a stop, so the
+commit of ``s + 1`` still finds the bit set, and the commit stage checks by
+assertion that every commit without credit is a drop.
+
+Drop cycles and purges
+~~~~~~~~~~~~~~~~~~~~~~
+
+A drop sends nothing and takes no credit, so it never waits for a free cycle of
+the choice. The select stage registers one selection a cycle, of one of two
+kinds. A choice selection is the winner of the credited set. It commits under the
+conditions of a choice (see Commit stage), sets the commit stage's flag of a
+choice in the last cycle and is dropped instead when the commit finds it stale. A
+drop selection is a stale offer of the drop bits or the port's purge candidate.
+It commits whenever the run is live and not stopping, which are registers, so the
+commit of a drop is known at the start of its cycle, and it does not set the
+flag.
+
+The select stage of ``s`` forms three records from the same view: the credited
+winner, the drop winner of the drop bits with the excluded channels masked, and
+the drop winner with the channel of the registered selection masked as well.
+The register takes the third when the commit of ``s`` chooses, because ``s + 1``
+cannot choose and the chosen channel's next head is not in the view. Otherwise
+it takes the credited winner, and the second record when the credited set is
+empty. The commit of ``s`` picks between these in front of the selection
+registers, as it picks the other registers of the choice. When the drop winner
+of a record is empty, the record takes the purge candidate, unless the registered
+selection is a purge that commits in ``s``.
+
+Excluded channels are masked out of the credited set and the drop bits alike. A
+drop that commits in ``s`` pops its head, or removes the second of a queue, or
+unlinks a cell behind the second. The first two leave the queue in a state that
+the order bits of ``s - 1`` do not show (the popped head is still in the view, and
+a refill is pending that a pop in ``s + 1`` may not meet), so the select stage of
+``s`` masks that channel. A drop of the third kind changes no item, no size class
+that the order stage reads and no refill, so it masks nothing. The masks come
+from the registered selection, the drop commit and the purge compares of the
+queues, all known early in ``s``.
+
+The order stage needs no change. A drop that commits in ``c`` is the commit of
+``c`` for the order stage, which forms the replacement as its item for ``c + 2``
+from the selection's due. A choice in ``c + 1`` after a drop in ``c`` is made
+from order bits of ``c - 1``, which show every item of ``c + 1`` but the popped
+head, whose channel is masked. The formation takes the slots of both commits,
+one a cycle. A pending enable or the start sequencer waits for a cycle without
+a commit, as before.
+
+Purge candidate
+~~~~~~~~~~~~~~~
+
+A stale cell behind the head of its queue is not in the view, so the port finds
+it by flow. The purge unit (``jtg_sched_purge``) classifies one flow a cycle in
+three stages.
+
+.. list-table:: Purge stages of one flow
+   :header-rows: 1
+   :widths: 14 60
+
+   * - Cycle
+     - Work
+   * - read ``k - 1``
+     - the flow is picked: the flow of a write performed in ``k - 2`` (the
+       flow table unit's registered write), otherwise the sweep counter. The
+       due copy is read for it. A flow held from ``k - 1`` needs no read
+   * - classify ``k``
+     - the due from the copy (or the held due), the flow's ``stale_q``, its
+       compares with the sixteen heads, seconds and refill flows of the queues,
+       and the search of the next pointers for its predecessor. The candidate
+       and its predecessor go to the select stage
+   * - purge ``k + 1``
+     - the drop selection commits. The queues and the next pointers remove the
+       cell, and the formation forms the replacement
+
+The due copy is a RAM of the due store's size, written with the due store at
+placement, whose read takes the write of the same cycle by a compare of the two
+addresses. The candidate of ``k`` is valid when ``stale_q`` is set, the due is at
+most ``now`` and the flow is the second or a later cell of a queue, and it is not
+made a head by the commit of ``k``. A cell due at most ``now`` was placed into
+the holding set, or its slot was scanned and its list merged into the wheel queue
+by ``now - 5``, so a cell that has a predecessor is in a wheel or late queue and
+never in a slot list of the wheel. The flow is the second of a queue when it
+equals the queue's valid second, or the flow that a pending refill loads. It is
+a later cell when the search finds its predecessor (see Next pointers). The
+commit of ``k`` makes it a head only when the commit pops a queue whose second it
+is. For a choice this is late, so the record that the commit of ``k`` selects
+(the third record) tests it from the registered selection's source and second,
+and the second record, taken when no choice commits, tests it only against a
+drop that pops.
+
+A candidate that is not purged in ``k + 1`` is held: the unit classifies the
+same flow again in ``k + 1`` from the held flow and due, and the sweep counter
+does not move. A write performed in ``k - 1`` takes the place of the held flow.
+The sweep counter is a flow index, cleared at run start and stepped at the end
+of every cycle whose classification came from it, so the counter in ``k - 1`` is
+the sweep's next flow.
+
+The purge in ``c`` acts on each queue from its state as the cycle finds it, with
+the refill of that cycle loaded, before the merge or move of the cycle:
+
+* the flow is the queue's second: the second is removed. A queue of two cells
+  keeps one, and its tail becomes the head. A queue of three or more starts a
+  refill of the second from ``next[flow]``, read by the refill port in ``c``,
+  with the due store read in ``c`` as for a pop, and the channel is masked in
+  ``c + 1``,
+* the flow is the queue's tail and not its second: the tail becomes the
+  predecessor, and a queue whose second is the predecessor keeps two cells.
+
+A cell further inside a queue changes no queue register. In every case but the
+second the next pointers unlink the cell: a request writes ``next[prev]`` with
+``next[flow]`` read by the refill port in ``c``, or with the head of a merge or
+move of ``c`` into the queue whose tail the flow is. A merge or move into that
+queue in ``c`` still writes ``next[flow]``, which no read follows. Consecutive
+purges are excluded, so the predecessor found in ``k`` is still the predecessor
+in ``k + 1``: a pop in ``k`` can only turn a third cell into the second, which
+the purge then finds as the refill flow.
 
 Predicted credit
 ~~~~~~~~~~~~~~~~
 
 Credit is not used in the order stage, and the select stage uses exactly
-``C(c) > 0`` for a cell that is not flagged stale. A commit in ``c`` requires that the commit stage's flag of a commit
-in the last cycle is clear. Every commit sets it, a drop included, so no cell was
+``C(c) > 0`` for a cell that is not flagged stale. A choice in ``c`` requires that the commit stage's flag of a choice
+in the last cycle is clear. Every commit of a choice selection sets it, so no cell was
 chosen in ``c - 1``, ``chosen(c - 1) = 0`` and
 ``C(c) = min(C(c - 1) + returned(c - 2), K(c - 1))``, where ``K(c - 1)`` is
 ``CREDIT_INIT`` as it stands in ``c - 1``. When ``c - 1`` is a load cycle (the
@@ -710,10 +816,11 @@ Commit stage
 
 The commit stage is the unit ``jtg_sched_commit``, which also holds the port's
 cell store and due store, the late-queue links of the moves and the next-pointer
-read of a refill. In cycle ``c`` the commit takes place when the
+read of a refill. In cycle ``c`` a choice selection commits when the
 selection is valid, the run is active and not stopping, the port is not quiesced
 and the builder's slot is free (``desc_ready``, a builder register). The commit
-chooses the cell unless it is stale, in which case it drops it.
+chooses the cell unless it is stale, in which case it drops it. A drop selection
+commits when it is valid and the run is active and not stopping.
 
 The first three conditions, and the flag of a commit in the last cycle, are
 scheduler registers. The quiesce flag is the credit manager's register and
@@ -1144,6 +1251,11 @@ sequence are read once, for the committed flow.
      - 1 each
      - 1 each
      - scan and placement copies
+   * - due copy (RAM)
+     - 512 x 48
+     - 1
+     - 1
+     - purge read, F2 write
    * - coarse wheel (RAM)
      - 1,024 x 18
      - 1
@@ -1156,9 +1268,10 @@ sequence are read once, for the committed flow.
      - as today
    * - next pointers (flops)
      - 512 x 9
-     - 2
-     - 19
-     - refill and migration walk, 4 wheel, 8 merge and 7 move writes
+     - 2, and a search
+     - 20
+     - refill or purge and migration walk, 4 wheel, 8 merge, 7 move and 1 purge
+       writes, a predecessor search for the purge
    * - formation arrays (flops)
      - 512 x 41
      - 1
@@ -1249,6 +1362,25 @@ requests lie on the data side, which starts at the request registers.
      - the append of ``t - 1`` to the tail of the migrating list, when the
        walker reaches the old tail in ``t``
 
+Each entry has a link flag beside its pointer, set when the pointer holds the
+successor of the entry's cell in a list. A write request sets it, and it is
+cleared when its cell leaves its list or the link is no longer followed: the pop
+of a head or a drop of the cell, the purge of the cell, the migration walk of the
+cell (its coarse link is dead once it is read) and the clear. A purge's request
+writes the flag as well, clear when the purged cell was the tail and nothing was
+appended behind it in that cycle. A clear of an entry wins over a set of the same
+entry in one cycle, which a merge or move writing ``next[flow]`` behind a purged
+tail makes. The flags are taken from the request registers like the pointers.
+
+The purge's search compares every entry's next value with the classified flow
+and ands its next link flag. A cell has at most one cell before it in its list,
+so at most one entry hits, which is asserted, and the hit is encoded to the
+predecessor's index and registered. A cell due at most ``now`` is in no slot list,
+so a hit always names a predecessor in a queue. A queue's head may have no live
+link to its second, because a merge into a queue of one cell makes the second
+without a write, so the purge finds a second by the queue registers, never by the
+search.
+
 No reader needs a write of its own cycle. A refill pops a queue of three or more
 cells, whose second is not its tail, so no merge or move writes ``next[second]``
 in that cycle, and an assertion in the scheduler checks this. A walker that holds
@@ -1319,15 +1451,12 @@ write-back nor its array write of the xorshift half, as the state write-back is
 suppressed today, and the cell it places is stale. The cell in the scheduler keeps
 its due and position. On a channel with credit it is selected as any cell. On a
 channel without credit it is selected from ``w + 3`` on by the stale flag of its
-position, in a cycle in which no channel with credit offers (see Stale flags).
-When it is committed it is dropped:
-no consume, ``TX_DROPPED`` counts, the queue is popped, and the commit of
-``c + 1`` is blocked as after any commit. A drop needs the same commit
-conditions as a choice (a valid selection, the run live, no quiesce and
-``desc_ready``) except credit. If the flow is still enabled the replacement is formed from the new
-entry with ``I = I_j`` and due ``D_j``, placed in ``c + 2`` on its new channel, and
-the select stage of ``c + 1`` uses the replacement item of the order stage of
-``c``. A write performed in the commit cycle itself is forwarded to the stale test,
+position, and behind the head as the purge candidate (see Drop cycles and
+purges). When it is committed it is dropped: no consume, ``TX_DROPPED`` counts,
+and the queue is popped or the cell purged. If the flow is still enabled the
+replacement is formed from the new entry with ``I = I_j`` and due ``D_j``, placed
+in ``c + 2`` on its new channel, and the select stage of ``c + 1`` uses the
+replacement item of the order stage of ``c``. A write performed in the commit cycle itself is forwarded to the stale test,
 to the enable bit and to the half, channel and profile number of the formation. The drop clears
 ``stale_q[flow]`` at the end of ``c``, and this clear wins over a set by a write in
 ``c``, whose entry the replacement already uses. A drop's clear of ``linked_q``
@@ -1342,9 +1471,9 @@ is performed and the write-back is dropped, because the cell in F2 was formed
 from the old entry and is stale. This keeps ``w`` fixed when a replacement is
 placed and chosen in the cycle of a write to its flow. A write to another flow is
 performed only in a cycle without an F2 write and without a pending enable, so
-``w`` moves later and the register slave holds ``BVALID`` until then. F2 writes
-in at most three consecutive cycles (a successor, an enabled first cell and the
-next successor), so the wait is short. The write also zeroes the flow's slip counters. The builder
+``w`` moves later and the register slave holds ``BVALID`` until then. Drops can
+place replacements in consecutive cycles, so the wait is bounded by the stale
+cells of the port, each of which is dropped once. The write also zeroes the flow's slip counters. The builder
 reports a first beat accepted in ``w`` in ``w + 1``, and the zeroing waits for that
 report's update, so the cell is counted before the zeroing. The enable holds a
 single flow. During the run, it is formed within two cycles of its write. A
@@ -1505,7 +1634,7 @@ the slip is zero.
 
 A stale cell at the head. Flow 40 is written in ``w``. Its cell heads the late
 queue of channel 1 and is selected in ``c - 1``. The commit in ``c`` finds
-``stale_q[40]`` set, drops the cell without a credit and pops the queue. No commit
+``stale_q[40]`` set, drops the cell without a credit and pops the queue. No choice
 takes place in ``c + 1``. The replacement, due ``D`` on the flow's new channel, is
 placed in ``c + 2`` and, since ``D <= c + 2``, moves to that channel's late queue and
 may be committed in ``c + 2``.
@@ -1514,10 +1643,23 @@ A stale cell on a channel without credit. Flow 7 is enabled on channel 2, whose
 counter is 0, and its cell heads wheel queue 2. A write performed in ``w`` moves
 the flow to channel 5. ``stale_q[7]`` is set at the end of ``w`` and the head's
 stale flag at the end of ``w + 1``, so the select stage of ``w + 2`` may take
-channel 2. If no channel with credit offers in ``w + 3``, the commit of ``w + 3``
-drops the cell and no commit takes place in ``w + 4``.
-The replacement is formed in ``w + 4`` from the new entry with ``I = I_j`` and
-placed in ``w + 5`` on channel 5, where it is chosen with that channel's credit.
+channel 2. If ``w + 3`` is a drop cycle, the commit of ``w + 3`` drops the cell,
+and the select stage of ``w + 3`` masks channel 2 but may pick a choice of
+another channel for ``w + 4``. The replacement is formed in ``w + 4`` from the
+new entry with ``I = I_j`` and placed in ``w + 5`` on channel 5, where it is
+chosen with that channel's credit.
+
+A stale cell behind a cell without credit. Flows 4 and 56 wait on channel 2,
+whose counter is 0, flow 4 at the head of wheel queue 2 and flow 56 its second.
+A write performed in ``w`` moves flow 56 to channel 5. The flow table unit
+registers the write, the purge unit reads the due copy for flow 56 in ``w + 1``
+and classifies it in ``w + 2``: stale, due in the past, the second of wheel queue
+2. No channel with credit offers, so ``w + 3`` is a drop cycle, and with no stale
+offer the drop selection is the purge. The commit of ``w + 3`` removes the second
+(one cell left, the tail is flow 4), and the replacement is placed in ``w + 5``
+on channel 5. Had flow 56 been the fourth cell, the search in ``w + 2`` would
+have found the third as its predecessor, and the purge would have written
+``next[third]`` with ``next[56]``.
 
 Run stop in the middle of a choice. The stop fires in ``n``, after the select stage
 of ``n - 1`` picked cell A and while the select stage of ``n`` picks cell B. A is

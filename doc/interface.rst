@@ -412,20 +412,17 @@ tie. The port holds at most one chosen cell that has not yet started. In cycle
 ``c`` a cell is chosen when that slot is empty or its cell presents its first beat
 in cycle ``c``, the run is active and the port is not quiesced. The cell chosen is
 the offer with the smallest due cycle among channels whose credit counter is above
-zero, the lower channel on a tie. When no such channel has an offer, the offers
-of stale cells whose write was performed in cycle ``c - 3`` or earlier compete in
-the same way on the channels without credit, and the one chosen is dropped (see
-below). Choosing takes one credit of that port and channel in cycle ``c``, except
-when the chosen cell is stale.
+zero, the lower channel on a tie. Choosing takes one credit of that port and
+channel in cycle ``c``, except when the chosen cell is stale (see below).
 
 A chosen cell presents its first beat in the first cycle ``s >= max(D, c + 2)`` in
 which every beat of the previous cell on the port has been accepted before ``s``.
 Each further beat is presented in the cycle after the previous beat is accepted.
 The planned first-beat cycle ``P_k`` of a credit-paced cell is ``s`` computed as if
 ``tready`` were high from cycle ``c_k`` on. The slip of a cell is its first-beat accept
-cycle minus its due cycle. With credit, ``tready`` high, no cell dropped without
-credit and cells whose ideal intervals on the port do not overlap, every slip is
-zero and the first beat is accepted less than one cycle after its ideal time.
+cycle minus its due cycle. With credit, ``tready`` high and cells whose ideal
+intervals on the port do not overlap, every slip is zero and the first beat is
+accepted less than one cycle after its ideal time.
 
 Each flow counts its cells with a nonzero slip, the sum of its slips and its largest
 slip (32 bits each, saturating), read through the slip table.
@@ -440,25 +437,55 @@ placement of the written flow itself does not delay the write.
 
 A write to the entry of a flow whose cell is in the scheduler changes its
 configuration at once, and that cell is stale from the cycle ``w`` in which the
-write is performed. A stale cell keeps its due cycle and its place in the queues
-of its old channel and is offered there as before. On a channel with credit it
-is chosen by due cycle and channel like any offer. On a channel without credit it
-can be chosen from cycle ``w + 3`` on, and only in a cycle in which no channel
-with credit has an offer. A later write to the same flow does not move ``w``. A
-stale cell that is chosen is dropped without a credit (port counter
-``TX_DROPPED``). A write performed in the cycle in which that cell would be
-chosen comes first, so the cell is dropped. The drop takes the place of a choice.
-It needs the same conditions as a choice apart from credit, and no cell is chosen
-in that cycle or the next. If the flow is still enabled, its next
-cell is formed from the new configuration in the cycle after the drop and placed
-in the cycle after that, and its ideal time is the dropped cell's. A write
-performed in the cycle of the drop is part of that configuration, so the new cell
-is not stale. A stale cell behind another cell in a queue of its old channel is
-offered only when the cells ahead of it have left. Enabling a flow
+write is performed. A later write to the same flow does not move ``w``. A stale
+cell keeps its due cycle and its place in the queues of its old channel until it
+is dropped. A dropped cell takes no credit, is not sent and counts in the port
+counter ``TX_DROPPED``. If the flow is still enabled, its next cell is formed
+from the new configuration in the cycle after the drop and placed in the cycle
+after that, and its ideal time is the dropped cell's. A write performed in the
+cycle of the drop is part of that configuration, so the new cell is not stale.
+
+A stale offer on a channel with credit is chosen by due cycle and channel like
+any offer and is dropped in place of the choice. A write performed in the cycle
+in which a cell is chosen comes first, so that cell is dropped as well. No cell
+is chosen in the cycle after either. Every other drop falls in a drop cycle,
+one that chooses no cell and needs no credit:
+
+* A cycle ``c`` is a drop cycle when the run is active and either a cell was
+  chosen or dropped in place of a choice in ``c - 1``, or no channel whose credit
+  counter is above zero has an offer in ``c``. A drop cycle does not need the
+  slot of the chosen cell to be empty or the port to be out of quiesce.
+* A channel is excluded in ``c`` when the cell chosen or dropped in ``c - 1`` was
+  its offer, or when its wheel or late queue lost its second cell to a purge in
+  ``c - 1``. An excluded channel offers nothing in ``c`` to the choice or to a drop.
+* A drop cycle drops at most one cell. It drops the stale offer with the smallest
+  due cycle, the lower channel on a tie, among the channels not excluded whose
+  offer was made stale by a write performed in ``c - 3`` or earlier. When there
+  is none, it purges the purge candidate of ``c - 1`` as given below.
+
+Every port sweeps its flows for stale cells that wait behind another cell. In
+every run cycle ``k`` it classifies one flow, and the flow's cell is the port's
+purge candidate of ``k`` when, as the choice of ``k`` finds the queues, the cell is
+stale, its due cycle is at most ``k``, and it is the second or a later cell of the
+wheel queue or the late queue of its channel, and when the choice or drop of
+``k`` does not make it the head of its queue. The flow classified in ``k`` is
+
+* the flow of a transmit flow write performed on the port in ``k - 2``,
+* otherwise the flow classified in ``k - 1``, when its cell was the candidate of
+  ``k - 1`` and was not purged in ``k``,
+* otherwise the next flow of the sweep, which visits the flows of the port in
+  index order, from flow 0 at run start, and moves on after each flow it gives.
+
+The candidate of ``k`` is purged in ``k + 1`` when ``k + 1`` is a drop cycle that drops
+no stale offer and no cell was purged in ``k``. A purged cell leaves its queue,
+and the cells behind it keep their order. Every stale cell therefore leaves the
+scheduler whatever waits ahead of it.
+
+Enabling a flow
 that has no cell in the scheduler places a first cell with
 ``I_0 = w + 2 + start offset``, where ``w`` is the cycle the write is performed. It is
-placed in cycle ``w + 3``, or ``w + 4`` when a cell was chosen or dropped in cycle
-``w + 1``.
+placed two cycles after the first cycle from ``w + 1`` on in which no cell is
+chosen or dropped.
 Formations after cycle ``w`` use the new entry. A cell formed in cycle ``w`` itself
 was formed from the old entry, so it is dropped as well when it reaches the
 choice.
