@@ -448,38 +448,41 @@ cycle of the drop is part of that configuration, so the new cell is not stale.
 A stale offer on a channel with credit is chosen by due cycle and channel like
 any offer and is dropped in place of the choice. A write performed in the cycle
 in which a cell is chosen comes first, so that cell is dropped as well. No cell
-is chosen in the cycle after either. Every other drop falls in a drop cycle,
-one that chooses no cell and needs no credit:
+is chosen in the cycle after either. Every other drop falls in a drop cycle, a
+cycle of an active run that chooses no cell, and needs neither credit, nor an
+empty slot for the chosen cell, nor a port out of quiesce. A drop cycle drops at
+most one cell.
 
-* A cycle ``c`` is a drop cycle when the run is active and either a cell was
-  chosen or dropped in place of a choice in ``c - 1``, or no channel whose credit
-  counter is above zero has an offer in ``c``. A drop cycle does not need the
-  slot of the chosen cell to be empty or the port to be out of quiesce.
-* A channel is excluded in ``c`` when the cell chosen or dropped in ``c - 1`` was
-  its offer, or when its wheel or late queue lost its second cell to a purge in
-  ``c - 1``. An excluded channel offers nothing in ``c`` to the choice or to a drop.
-* A drop cycle drops at most one cell. It drops the stale offer with the smallest
-  due cycle, the lower channel on a tie, among the channels not excluded whose
-  offer was made stale by a write performed in ``c - 3`` or earlier. When there
-  is none, it purges the purge candidate of ``c - 1`` as given below.
+* A cycle ``c`` in which no channel whose credit counter is above zero has an
+  offer drops the stale offer with the smallest due cycle, the lower channel on a
+  tie, among the offers made stale by a write performed in ``c - 3`` or earlier.
+  When there is none, it purges the purge candidate of ``c - 1``.
+* A cycle ``c`` after a cell was chosen or dropped in place of a choice in
+  ``c - 1`` purges the purge candidate of ``c - 1``.
+* No cell is dropped in the two cycles after a drop.
 
-Every port sweeps its flows for stale cells that wait behind another cell. In
-every run cycle ``k`` it classifies one flow, and the flow's cell is the port's
-purge candidate of ``k`` when, as the choice of ``k`` finds the queues, the cell is
-stale, its due cycle is at most ``k``, and it is the second or a later cell of the
-wheel queue or the late queue of its channel, and when the choice or drop of
-``k`` does not make it the head of its queue. The flow classified in ``k`` is
+A drop of a queue's head, by either rule, and a purge of a queue's second cell
+exclude the cell's channel in the next cycle: it offers nothing to the choice or
+to a drop there. In every other respect a drop does not change the cycle after
+it, and a cell is chosen there as if no drop had taken place.
+
+Every port sweeps its flows for stale cells. In every run cycle ``k`` it
+classifies one flow, and the flow's cell is the port's purge candidate of ``k``
+when the cell is stale, its due cycle is at most ``k``, it is in the wheel queue
+or the late queue of its channel before the moves of ``k``, and the choice
+or drop of ``k`` neither takes it nor makes it the head of its queue. The flow
+classified in ``k`` is
 
 * the flow of a transmit flow write performed on the port in ``k - 2``,
 * otherwise the flow classified in ``k - 1``, when its cell was the candidate of
   ``k - 1`` and was not purged in ``k``,
 * otherwise the next flow of the sweep, which visits the flows of the port in
-  index order, from flow 0 at run start, and moves on after each flow it gives.
+  index order and moves on after each flow it gives. It gives flow 0 first to
+  the classification of run cycle ``2 - FLOWS_PER_PORT - 16``, the second cycle
+  after the start event.
 
-The candidate of ``k`` is purged in ``k + 1`` when ``k + 1`` is a drop cycle that drops
-no stale offer and no cell was purged in ``k``. A purged cell leaves its queue,
-and the cells behind it keep their order. Every stale cell therefore leaves the
-scheduler whatever waits ahead of it.
+A purged cell leaves its queue, and the cells behind it keep their order. Every
+stale cell therefore leaves the scheduler whatever waits ahead of it.
 
 Enabling a flow
 that has no cell in the scheduler places a first cell with

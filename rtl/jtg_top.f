@@ -18,6 +18,7 @@ rtl/jtg_credit.sv
 rtl/sched/jtg_sched_wheel.sv
 rtl/sched/jtg_sched_queue.sv
 rtl/sched/jtg_sched_links.sv
+rtl/sched/jtg_sched_purge.sv
 rtl/sched/jtg_sched_hold.sv
 rtl/sched/jtg_sched_order.sv
 rtl/sched/jtg_sched_select.sv

@@ -44,8 +44,11 @@ module jtg_sched
   localparam int unsigned SweepBits = sweep_bits(FLOWS_PER_PORT);
   localparam int unsigned WheelLinks = 4;
   localparam int unsigned MoveLinks = HoldingEntries + 1;
-  localparam int unsigned LinkWrites = WheelLinks + NumChannels + MoveLinks;
+  localparam int unsigned MoveLink = WheelLinks + NumChannels;
+  localparam int unsigned PurgeLink = MoveLink + MoveLinks;
+  localparam int unsigned LinkWrites = PurgeLink + 1;
   localparam int unsigned LinkReads = 2;
+  localparam int unsigned LinkClears = 2;
   localparam logic [15:0] FlowBase = 16'(PORT * FLOWS_PER_PORT);
 
   // run control and table routing
@@ -126,6 +129,12 @@ module jtg_sched
   cycle_t sel_due;
   logic [NumChannels-1:0] sel_wheel;
   logic [NumChannels-1:0] sel_late;
+  logic sel_drop;
+  logic sel_purge;
+  logic [FlowBits-1:0] sel_prev;
+  logic [NumChannels-1:0] sel_any;
+
+  assign sel_any = sel_wheel | sel_late;
 
   // formation
   logic commit;
@@ -262,21 +271,35 @@ module jtg_sched
   logic [LinkWrites-1:0] link_write;
   logic [LinkWrites-1:0][FlowBits-1:0] link_flow;
   logic [LinkWrites-1:0][FlowBits-1:0] link_next;
+  logic [LinkWrites-1:0] link_live;
+  logic [LinkClears-1:0] link_unlink;
+  logic [LinkClears-1:0][FlowBits-1:0] link_unlink_flow;
   logic [LinkReads-1:0][FlowBits-1:0] link_read_flow;
   logic [LinkReads-1:0][FlowBits-1:0] link_read_next;
+  logic [FlowBits-1:0] purge_flow;
+  logic purge_linked;
+  logic [FlowBits-1:0] purge_found;
 
   jtg_sched_links #(
       .FLOWS (FLOWS_PER_PORT),
       .WRITES(LinkWrites),
-      .READS (LinkReads)
+      .READS (LinkReads),
+      .CLEARS(LinkClears)
   ) u_links (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .write_i     (link_write),
-      .write_flow_i(link_flow),
-      .write_next_i(link_next),
-      .read_flow_i (link_read_flow),
-      .read_next_o (link_read_next)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear),
+      .write_i      (link_write),
+      .write_flow_i (link_flow),
+      .write_next_i (link_next),
+      .write_live_i (link_live),
+      .unlink_i     (link_unlink),
+      .unlink_flow_i(link_unlink_flow),
+      .read_flow_i  (link_read_flow),
+      .read_next_o  (link_read_next),
+      .search_flow_i(purge_flow),
+      .search_hit_o (purge_linked),
+      .search_prev_o(purge_found)
   );
 
   // wheel
@@ -307,6 +330,7 @@ module jtg_sched
       .link_write_o   (link_write[WheelLinks-1:0]),
       .link_flow_o    (link_flow[WheelLinks-1:0]),
       .link_next_o    (link_next[WheelLinks-1:0]),
+      .walk_o         (link_unlink[1]),
       .walk_flow_o    (link_read_flow[1]),
       .walk_next_i    (link_read_next[1]),
       .migrating_o    (migrating)
@@ -344,6 +368,19 @@ module jtg_sched
   logic [NumChannels-1:0] move_stale;
   logic [NumChannels-1:0] wheel_stale;
   logic [NumChannels-1:0] late_stale;
+  logic [NumChannels-1:0] wheel_second_valid;
+  logic [NumChannels-1:0][FlowBits-1:0] wheel_second_flow;
+  logic [NumChannels-1:0] late_second_valid;
+  logic [NumChannels-1:0][FlowBits-1:0] late_second_flow;
+  logic purge;
+  logic [NumChannels-1:0] purge_second;
+  logic [NumChannels-1:0] purge_tail;
+  logic [NumChannels-1:0][FlowBits-1:0] purge_head;
+  logic [NumChannels-1:0] purge_append;
+  logic [NumChannels-1:0][FlowBits-1:0] purge_append_head;
+  logic choose;
+  logic drop;
+  logic dropped;
 
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
     localparam int unsigned WheelLink = WheelLinks + channel;
@@ -365,6 +402,14 @@ module jtg_sched
         .sel_late_i        (sel_late[channel]),
         .pop_wheel_i       (pop_wheel[channel]),
         .pop_late_i        (pop_late[channel]),
+        .purge_i            (purge),
+        .purge_flow_i       (sel_flow),
+        .purge_prev_i       (sel_prev),
+        .purge_second_o     (purge_second[channel]),
+        .purge_tail_o       (purge_tail[channel]),
+        .purge_head_o       (purge_head[channel]),
+        .purge_append_o     (purge_append[channel]),
+        .purge_append_head_o(purge_append_head[channel]),
         .refill_o          (refill[channel]),
         .refill_flow_o     (refill_flow[channel]),
         .refill_next_i     (refill_next),
@@ -378,6 +423,10 @@ module jtg_sched
         .wheel_second_due_o(wheel_second_due[channel]),
         .wheel_two_o       (wheel_two[channel]),
         .late_second_due_o (late_second_due[channel]),
+        .wheel_second_valid_o(wheel_second_valid[channel]),
+        .wheel_second_flow_o (wheel_second_flow[channel]),
+        .late_second_valid_o (late_second_valid[channel]),
+        .late_second_flow_o  (late_second_flow[channel]),
         .late_head_moved_o (late_moved[channel]),
         .head_stale_i      (stale_read[StaleWheel+channel]),
         .late_head_stale_i (stale_read[StaleLate+channel]),
@@ -439,7 +488,96 @@ module jtg_sched
   end
 
   assign stale_read_flow[StaleSecond] = link_read_flow[0];
+  assign stale_read_flow[StalePurge] = purge_flow;
   assign stale_read_flow[StaleItem+HoldingEntries] = place_flow;
+
+  // Purge of a stale cell behind the head or at a head that is not offered: the drop commits
+  // from registers, so the queues and the link request take it early in the cycle.
+  logic [FlowBits-1:0] named_second_flow;
+  logic purge_after;
+  logic purge_without;
+  logic [FlowBits-1:0] purge_cand_flow;
+  cycle_t purge_due;
+  logic [FlowBits-1:0] purge_prev;
+  logic [NumChannels-1:0] purge_wheel;
+  logic [NumChannels-1:0] purge_late;
+  channel_t purge_channel;
+  logic purge_hold;
+
+  jtg_sched_purge #(
+      .FLOWS_PER_PORT(FLOWS_PER_PORT)
+  ) u_purge (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .start_i             (start),
+      .clear_i             (clear),
+      .write_i             (zero_slip),
+      .write_flow_i        (zero_slip_flow),
+      .place_i             (place),
+      .place_flow_i        (place_flow),
+      .place_due_i         (place_due),
+      .flow_o              (purge_flow),
+      .stale_i             (stale_read[StalePurge]),
+      .linked_i            (purge_linked),
+      .prev_i              (purge_found),
+      .wheel_valid_i       (wheel_valid),
+      .wheel_flow_i        (wheel_flow),
+      .late_valid_i        (late_valid),
+      .late_flow_i         (late_flow),
+      .wheel_second_valid_i(wheel_second_valid),
+      .wheel_second_flow_i (wheel_second_flow),
+      .late_second_valid_i (late_second_valid),
+      .late_second_flow_i  (late_second_flow),
+      .sel_flow_i          (sel_flow),
+      .sel_pops_i          (sel_any != '0),
+      .named_second_i      (named_second_flow),
+      .drop_commit_i       (drop),
+      .after_choice_o      (purge_after),
+      .without_choice_o    (purge_without),
+      .cand_flow_o         (purge_cand_flow),
+      .cand_due_o          (purge_due),
+      .cand_prev_o         (purge_prev),
+      .cand_wheel_o        (purge_wheel),
+      .cand_late_o         (purge_late),
+      .cand_channel_o      (purge_channel),
+      .hold_i              (purge_hold)
+  );
+
+  assign purge = drop && sel_purge && sel_any == '0;
+
+  // the cell before the purged one takes its pointer, or the head of a merge or move of this
+  // cycle behind a purged tail
+  logic purge_at_second;
+  logic purge_at_tail;
+  logic purge_appended;
+  logic [FlowBits-1:0] purge_entry;
+  logic [FlowBits-1:0] purge_value;
+  logic [NumChannels-1:0] drop_mask;
+
+  always_comb begin
+    purge_entry = sel_prev;
+    purge_value = link_read_next[0];
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      if (purge_second[channel]) purge_entry = purge_head[channel];
+      if (purge_append[channel]) purge_value = purge_append_head[channel];
+    end
+  end
+
+  assign purge_at_second = purge_second != '0;
+  assign purge_at_tail = purge_tail != '0;
+  assign purge_appended = purge_append != '0;
+
+  assign link_write[PurgeLink] = purge;
+  assign link_flow[PurgeLink] = purge_entry;
+  assign link_next[PurgeLink] = purge_value;
+  assign link_live = {!purge_at_tail || purge_appended, {(LinkWrites - 1) {1'b1}}};
+
+  assign link_unlink[0] = commit;
+  assign link_unlink_flow[0] = sel_flow;
+  assign link_unlink_flow[1] = link_read_flow[1];
+
+  // channels that a drop now takes out of the view of the next cycle
+  assign drop_mask = !drop ? '0 : (sel_any != '0) ? sel_any : (purge ? purge_second : '0);
 
   // order stage, for a commit two cycles later
   item_set_t [OrderItems-1:0] ahead;
@@ -515,6 +653,20 @@ module jtg_sched
       .forming_channel_hot_i(forming_channel_hot),
       .forming_due_i        (forming_due),
       .credit_next_ok_i     (credit_next_ok_i),
+      .choose_i             (choose),
+      .choose_stale_i       (stale),
+      .drop_i               (drop),
+      .drop_mask_i          (drop_mask),
+      .dropped_i            (dropped),
+      .purge_after_i        (purge_after),
+      .purge_without_i      (purge_without),
+      .purge_flow_i         (purge_cand_flow),
+      .purge_due_i          (purge_due),
+      .purge_prev_i         (purge_prev),
+      .purge_wheel_i        (purge_wheel),
+      .purge_late_i         (purge_late),
+      .purge_channel_i      (purge_channel),
+      .purge_hold_o         (purge_hold),
       .wheel_stale_i        (wheel_stale),
       .late_stale_i         (late_stale),
       .hold_stale_i         (hold_stale),
@@ -533,7 +685,10 @@ module jtg_sched
       .sel_read_flow_o      (sel_read_flow),
       .sel_due_o            (sel_due),
       .sel_wheel_o          (sel_wheel),
-      .sel_late_o           (sel_late)
+      .sel_late_o           (sel_late),
+      .sel_drop_o           (sel_drop),
+      .sel_purge_o          (sel_purge),
+      .sel_prev_o           (sel_prev)
   );
 
   // commit stage with the cell and due stores
@@ -554,8 +709,13 @@ module jtg_sched
       .sel_due_i         (sel_due),
       .sel_wheel_i       (sel_wheel),
       .sel_late_i        (sel_late),
+      .sel_drop_i        (sel_drop),
+      .sel_purge_i       (sel_purge),
       .stale_i           (stale),
       .commit_o          (commit),
+      .choose_o          (choose),
+      .drop_o            (drop),
+      .dropped_o         (dropped),
       .pop_wheel_o       (pop_wheel),
       .pop_late_o        (pop_late),
       .desc_valid_o      (desc_valid_o),
@@ -572,6 +732,7 @@ module jtg_sched
       .refill_i          (refill),
       .refill_flow_i     (refill_flow),
       .refill_read_flow_o(link_read_flow[0]),
+      .named_second_o    (named_second_flow),
       .refill_next_i     (refill_next),
       .refill_due_o      (refill_due),
       .move_item_i       (move_item),
@@ -579,9 +740,9 @@ module jtg_sched
       .item_channel_i    (item_channel),
       .late_link_i       (late_link),
       .late_tail_i       (late_tail),
-      .move_link_o       (link_write[LinkWrites-1:WheelLinks+NumChannels]),
-      .move_link_flow_o  (link_flow[LinkWrites-1:WheelLinks+NumChannels]),
-      .move_link_next_o  (link_next[LinkWrites-1:WheelLinks+NumChannels])
+      .move_link_o       (link_write[PurgeLink-1:MoveLink]),
+      .move_link_flow_o  (link_flow[PurgeLink-1:MoveLink]),
+      .move_link_next_o  (link_next[PurgeLink-1:MoveLink])
   );
 
   // unused inputs of the shared interface
@@ -616,6 +777,11 @@ module jtg_sched
                 pop_late[channel] |-> late_valid[channel] ?
                 late_flow[channel] == sel_flow : move[channel] && move_flow[channel] == sel_flow)
   end
+
+  // a purge finds its cell in one queue, never at a head
+  `JTG_ASSERT(PurgeInOneQueue, purge |-> $onehot0(purge_second) && $onehot0(purge_tail))
+  `JTG_ASSERT(PurgeFound, purge && !purge_at_second |-> u_links.link_d[sel_prev] &&
+              u_links.next_d[sel_prev] == sel_flow)
 
   // a refill reads a next pointer that no port writes in that cycle
   for (genvar port = 0; port < LinkWrites; port++) begin : g_refill_link

@@ -23,9 +23,15 @@ module jtg_sched_commit
     input  cycle_t                                       sel_due_i,
     input  logic         [NumChannels-1:0]               sel_wheel_i,
     input  logic         [NumChannels-1:0]               sel_late_i,
+    input  logic                                         sel_drop_i,
+    input  logic                                         sel_purge_i,
     input  logic                                         stale_i,
-    // commit of this cycle, and the queue heads it takes
+    // commit of this cycle: any, a choice and a drop, the queue heads it takes, and a drop in
+    // the last cycle
     output logic                                         commit_o,
+    output logic                                         choose_o,
+    output logic                                         drop_o,
+    output logic                                         dropped_o,
     output logic         [NumChannels-1:0]               pop_wheel_o,
     output logic         [NumChannels-1:0]               pop_late_o,
     // builder
@@ -45,6 +51,7 @@ module jtg_sched_commit
     input  logic         [NumChannels-1:0]               refill_i,
     input  logic         [NumChannels-1:0][FlowBits-1:0] refill_flow_i,
     output logic         [   FlowBits-1:0]               refill_read_flow_o,
+    output logic         [   FlowBits-1:0]               named_second_o,
     input  logic         [   FlowBits-1:0]               refill_next_i,
     output cycle_t                                       refill_due_o,
     // late-queue links of the moves, by holding item
@@ -58,14 +65,22 @@ module jtg_sched_commit
     output logic         [  HoldItems-1:0][FlowBits-1:0] move_link_next_o
 );
 
-  // never in the cycle after a commit
+  // A choice never follows a choice. A drop selection needs only the run, so its commit is
+  // known from registers.
   logic chose_q;
   logic commit_open;
+  logic drop;
+  logic choose;
   logic commit;
 
-  assign commit_open = sel_valid_i && running_i && !quiesce_i && !chose_q;
-  assign commit      = commit_open && desc_ready_i;
+  assign commit_open = sel_valid_i && running_i && !sel_drop_i && !quiesce_i && !chose_q;
+  assign drop        = sel_valid_i && running_i && sel_drop_i;
+  assign choose      = commit_open && desc_ready_i;
+  assign commit      = choose || drop;
   assign commit_o    = commit;
+  assign choose_o    = choose;
+  assign drop_o      = drop;
+  assign dropped_o   = tx_event_o.dropped;
   assign pop_wheel_o = commit ? sel_wheel_i : '0;
   assign pop_late_o  = commit ? sel_late_i : '0;
 
@@ -74,7 +89,7 @@ module jtg_sched_commit
       chose_q    <= 1'b0;
       tx_event_o <= '0;
     end else begin
-      chose_q            <= commit;
+      chose_q            <= choose;
       tx_event_o.dropped <= commit && stale_i;
     end
   end
@@ -114,13 +129,16 @@ module jtg_sched_commit
   assign sel_any    = sel_wheel_i | sel_late_i;
 
   always_comb begin
-    refill_read_flow_o = '0;
+    named_second_o = '0;
     for (int channel = 0; channel < NumChannels; channel++) begin
       if (sel_any[channel]) begin
-        refill_read_flow_o = refill_flow_i[channel];
+        named_second_o = refill_flow_i[channel];
       end
     end
   end
+
+  // a purge behind the head reads the purged cell's own pointer
+  assign refill_read_flow_o = (sel_any != '0) ? named_second_o : sel_flow_i;
 
   jtg_ram_1r1w #(
       .DEPTH(FLOWS_PER_PORT),
@@ -147,7 +165,10 @@ module jtg_sched_commit
   `JTG_ASSERT(DropWithoutCredit, commit && !credit_ok_i[sel_channel_i] |-> stale_i)
   `JTG_ASSERT(NoChoiceWhenQuiesced, quiesce_i |-> !consume_valid_o)
   `JTG_ASSERT(BuilderBusyAfterChoice, consume_valid_o |=> !desc_ready_i)
-  `JTG_ASSERT(RefillOfSelected, (refill_i & ~(commit ? sel_any : '0)) == '0)
+  `JTG_ASSERT(RefillOnCommit, !commit |-> refill_i == '0)
+  `JTG_ASSERT(RefillOfSelected, commit && !(sel_purge_i && sel_any == '0) |-> (refill_i & ~sel_any) == '0)
+  `JTG_ASSERT(DropIsStale, drop |-> stale_i)
+  `JTG_ASSERT(PurgeIsDrop, sel_valid_i && sel_purge_i |-> sel_drop_i)
   `JTG_ASSERT_KNOWN(DescValidKnown, desc_valid_o)
 
 endmodule

@@ -52,7 +52,8 @@ package jtg_sched_pkg;
   localparam int unsigned StaleMerge = 2 * NumChannels;
   localparam int unsigned StaleSecond = 3 * NumChannels;
   localparam int unsigned StaleItem = StaleSecond + 1;
-  localparam int unsigned StaleReads = StaleItem + HoldItems;
+  localparam int unsigned StalePurge = StaleItem + HoldItems;
+  localparam int unsigned StaleReads = StalePurge + 1;
 
   typedef logic [OrderItems-1:0] item_set_t;
   typedef logic [HoldItems-1:0] hold_set_t;

@@ -24,6 +24,15 @@ module jtg_sched_queue
     input  logic                  sel_late_i,
     input  logic                  pop_wheel_i,
     input  logic                  pop_late_i,
+    // purge of a cell behind the head: the flow and the cell before it when it is further in
+    input  logic                  purge_i,
+    input  logic   [FlowBits-1:0] purge_flow_i,
+    input  logic   [FlowBits-1:0] purge_prev_i,
+    output logic                  purge_second_o,
+    output logic                  purge_tail_o,
+    output logic   [FlowBits-1:0] purge_head_o,
+    output logic                  purge_append_o,
+    output logic   [FlowBits-1:0] purge_append_head_o,
     // refill of the second, next pointer in the pop cycle and due one cycle later
     output logic                  refill_o,
     output logic   [FlowBits-1:0] refill_flow_o,
@@ -40,6 +49,10 @@ module jtg_sched_queue
     output cycle_t                wheel_second_due_o,
     output logic                  wheel_two_o,
     output cycle_t                late_second_due_o,
+    output logic                  wheel_second_valid_o,
+    output logic   [FlowBits-1:0] wheel_second_flow_o,
+    output logic                  late_second_valid_o,
+    output logic   [FlowBits-1:0] late_second_flow_o,
     output logic                  late_head_moved_o,
     // stale bits read now for the flows that can head each queue in the next cycle, and the
     // registered flags of the heads
@@ -119,6 +132,30 @@ module jtg_sched_queue
     return size == QueueTwo || size == QueueMore;
   endfunction
 
+  // Purge of the second or a later cell, on the queue with this cycle's refill loaded. A second
+  // of three or more cells is refilled from its next pointer, and a purged tail hands its place
+  // to the cell before it.
+  function automatic queue_t purge_cell(queue_t queue, logic [FlowBits-1:0] flow,
+                                        logic [FlowBits-1:0] prev);
+    queue_t updated;
+    updated = queue;
+    if (queue.second.valid && queue.second.flow == flow) begin
+      updated.second.valid = 1'b0;
+      if (queue.size == QueueTwo) begin
+        updated.size = QueueOne;
+        updated.tail = queue.head.flow;
+      end else begin
+        updated.refill = 1'b1;
+      end
+    end else if (queue.size == QueueMore && queue.tail == flow) begin
+      updated.tail = prev;
+      if (queue.second.flow == prev) begin
+        updated.size = QueueTwo;
+      end
+    end
+    return updated;
+  endfunction
+
   queue_t wheel_now;
   queue_t late_now;
 
@@ -134,6 +171,11 @@ module jtg_sched_queue
   assign wheel_second_due_o = wheel_q.second.due;
   assign wheel_two_o        = two_or_more(wheel_q.size);
   assign late_second_due_o  = late_q.second.due;
+
+  assign wheel_second_valid_o = wheel_now.second.valid;
+  assign wheel_second_flow_o  = wheel_now.second.flow;
+  assign late_second_valid_o  = late_now.second.valid;
+  assign late_second_flow_o   = late_now.second.flow;
 
   // merge of a slot list
   logic merge_single;
@@ -238,7 +280,20 @@ module jtg_sched_queue
       merge_due_i,
       merge_stale_i
   );
-  assign wheel_d = pop_wheel_i ? wheel_popped_d : wheel_kept_d;
+  queue_t wheel_purged_d;
+
+  assign wheel_purged_d = merge_list(
+      purge_cell(wheel_read, purge_flow_i, purge_prev_i),
+      merge_i,
+      merge_single,
+      merge_pair,
+      merge_head_i,
+      merge_second_i,
+      merge_tail_i,
+      merge_due_i,
+      merge_stale_i
+  );
+  assign wheel_d = pop_wheel_i ? wheel_popped_d : purge_i ? wheel_purged_d : wheel_kept_d;
 
   // The link write follows the queue before the pop, so no write enable waits for the commit.
   // When a pop leaves one cell, the merge makes the second and the write links the tail to it,
@@ -261,7 +316,13 @@ module jtg_sched_queue
   assign late_popped_d = take_mover ? late_read : move_cell(
       late_popped, move_i, move_flow_i, move_due_i, move_stale_i
   );
-  assign late_d = pop_late_i ? late_popped_d : late_kept_d;
+  queue_t late_purged_d;
+
+  assign late_purged_d = move_cell(
+      purge_cell(late_read, purge_flow_i, purge_prev_i), move_i, move_flow_i, move_due_i,
+      move_stale_i
+  );
+  assign late_d = pop_late_i ? late_popped_d : purge_i ? late_purged_d : late_kept_d;
 
   logic late_moved_kept;
   logic late_moved_popped;
@@ -279,7 +340,27 @@ module jtg_sched_queue
 
   assign refill_wheel  = wheel_now.size == QueueMore;
   assign refill_late   = late_now.size == QueueMore;
-  assign refill_o      = (pop_wheel_i && refill_wheel) || (pop_late_i && refill_late);
+  // the purge compares, from the queues as this cycle finds them
+  logic wheel_second_hit;
+  logic late_second_hit;
+  logic wheel_tail_hit;
+  logic late_tail_hit;
+
+  assign wheel_second_hit = wheel_now.second.valid && wheel_now.second.flow == purge_flow_i;
+  assign late_second_hit  = late_now.second.valid && late_now.second.flow == purge_flow_i;
+  assign wheel_tail_hit   = two_or_more(wheel_now.size) && wheel_now.tail == purge_flow_i;
+  assign late_tail_hit    = two_or_more(late_now.size) && late_now.tail == purge_flow_i;
+
+  assign purge_second_o = wheel_second_hit || late_second_hit;
+  assign purge_tail_o   = wheel_tail_hit || late_tail_hit;
+  assign purge_head_o   = late_second_hit ? late_now.head.flow : wheel_now.head.flow;
+
+  // a merge or move behind a purged tail is linked to the cell before it
+  assign purge_append_o = (wheel_tail_hit && merge_i) || (late_tail_hit && move_i);
+  assign purge_append_head_o = late_tail_hit ? move_flow_i : merge_head_i;
+
+  assign refill_o = (pop_wheel_i && refill_wheel) || (pop_late_i && refill_late) ||
+      (purge_i && ((wheel_second_hit && refill_wheel) || (late_second_hit && refill_late)));
   assign refill_flow_o = sel_late_i ? late_now.second.flow : wheel_now.second.flow;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -317,6 +398,10 @@ module jtg_sched_queue
   `JTG_ASSERT(PopLateNamed, pop_late_i |-> sel_late_i)
   `JTG_ASSERT(PopAfterRefill, (pop_wheel_i || pop_late_i) |-> !wheel_q.refill && !late_q.refill)
   `JTG_ASSERT(OneRefill, !(wheel_q.refill && late_q.refill))
+  `JTG_ASSERT(PurgeNoPop, purge_i |-> !pop_wheel_i && !pop_late_i)
+  `JTG_ASSERT(PurgeNotHead, purge_i |-> !(wheel_now.head.valid && wheel_now.head.flow == purge_flow_i)
+              && !(late_now.head.valid && late_now.head.flow == purge_flow_i))
+  `JTG_ASSERT(RefillLanded, !wheel_now.refill && !late_now.refill)
   `JTG_ASSERT(WheelSecondBySize, wheel_now.second.valid == has_second(wheel_now.size,
                                                                       wheel_now.refill))
   `JTG_ASSERT(LateSecondBySize, late_now.second.valid == has_second(late_now.size, late_now.refill))

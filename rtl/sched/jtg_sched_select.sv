@@ -45,6 +45,23 @@ module jtg_sched_select
     input  cycle_t                                             forming_due_i,
     // credit of the next cycle
     input  logic      [   NumChannels-1:0]                     credit_next_ok_i,
+    // the commit of this cycle: a choice (late), a drop and the channels it leaves out of view,
+    // and a drop in the last cycle
+    input  logic                                               choose_i,
+    input  logic                                               choose_stale_i,
+    input  logic                                               drop_i,
+    input  logic      [   NumChannels-1:0]                     drop_mask_i,
+    input  logic                                               dropped_i,
+    // purge candidate, valid after a choice of this cycle or without one
+    input  logic                                               purge_after_i,
+    input  logic                                               purge_without_i,
+    input  logic      [      FlowBits-1:0]                     purge_flow_i,
+    input  cycle_t                                             purge_due_i,
+    input  logic      [      FlowBits-1:0]                     purge_prev_i,
+    input  logic      [   NumChannels-1:0]                     purge_wheel_i,
+    input  logic      [   NumChannels-1:0]                     purge_late_i,
+    input  channel_t                                           purge_channel_i,
+    output logic                                               purge_hold_o,
     // stale flags of the heads and entries, and the stale bits of the movers read now
     input  logic      [   NumChannels-1:0]                     wheel_stale_i,
     input  logic      [   NumChannels-1:0]                     late_stale_i,
@@ -66,7 +83,10 @@ module jtg_sched_select
     output logic      [    FieldReads-1:0][      FlowBits-1:0] sel_read_flow_o,
     output cycle_t                                             sel_due_o,
     output logic      [   NumChannels-1:0]                     sel_wheel_o,
-    output logic      [   NumChannels-1:0]                     sel_late_o
+    output logic      [   NumChannels-1:0]                     sel_late_o,
+    output logic                                               sel_drop_o,
+    output logic                                               sel_purge_o,
+    output logic      [      FlowBits-1:0]                     sel_prev_o
 );
 
   typedef logic [ViewItems-1:0] view_set_t;
@@ -354,13 +374,19 @@ module jtg_sched_select
   logic [NumChannels-1:0] candidate;
   logic [NumChannels-1:0] winner;
 
-  assign credited = offer_ok & credit_next_ok_i;
+  // A drop that commits now leaves its channel out of the view of the next cycle, and no drop
+  // follows a drop within two cycles.
+  logic drop_block;
+
+  assign drop_block = drop_i || dropped_i;
+  assign credited = offer_ok & credit_next_ok_i & ~drop_mask_i;
 
   always_comb begin
     for (int channel = 0; channel < NumChannels; channel++) begin
       droppable[channel] = take_late[channel] ? late_ok[channel] && late_stale[channel] :
           wheel_ok[channel] && wheel_stale_i[channel];
     end
+    droppable = drop_block ? '0 : droppable & ~drop_mask_i;
     candidate = (credited != '0) ? credited : droppable;
     for (int channel = 0; channel < NumChannels; channel++) begin
       winner[channel] = candidate[channel];
@@ -374,6 +400,20 @@ module jtg_sched_select
       end
     end
   end
+
+  // The next cycle cannot choose after a choice now, so its record is the purge candidate
+  // then. A choice is known late, so the winner is masked by it in the read-out, and the
+  // candidate is read out beside the channels' picks.
+  logic purge_after;
+  logic purge_without;
+  logic use_purge;
+  logic [NumChannels-1:0] taken;
+
+  assign purge_after   = purge_after_i && !choose_stale_i && !dropped_i;
+  assign purge_without = purge_without_i && !drop_block && candidate == '0;
+  assign use_purge     = choose_i ? purge_after : purge_without;
+  assign taken         = choose_i ? '0 : winner;
+  assign purge_hold_o  = (choose_i ? purge_after_i : purge_without_i) && !use_purge;
 
   // selection record, each channel's pick read out beside the winner's search
   logic [NumChannels-1:0][FlowBits-1:0] pick_flow;
@@ -393,11 +433,11 @@ module jtg_sched_select
         end
       end
     end
-    chosen_channel = '0;
-    chosen_flow = '0;
-    chosen_due = '0;
+    chosen_channel = use_purge ? purge_channel_i : '0;
+    chosen_flow = use_purge ? purge_flow_i : '0;
+    chosen_due = use_purge ? purge_due_i : '0;
     for (int channel = 0; channel < NumChannels; channel++) begin
-      if (winner[channel]) begin
+      if (taken[channel]) begin
         chosen_channel = channel_t'(channel);
         chosen_flow = pick_flow[channel];
         chosen_due = pick_due[channel];
@@ -428,7 +468,7 @@ module jtg_sched_select
       sel_valid_o  <= 1'b0;
       late_moved_q <= '0;
     end else begin
-      sel_valid_o  <= |winner;
+      sel_valid_o  <= |taken || use_purge;
       late_moved_q <= late_moved_i;
     end
   end
@@ -438,8 +478,11 @@ module jtg_sched_select
     sel_flow_o    <= chosen_flow;
     sel_read_flow_o <= {FieldReads{chosen_flow}};
     sel_due_o     <= chosen_due;
-    sel_wheel_o   <= winner & ~take_late;
-    sel_late_o    <= winner & take_late;
+    sel_wheel_o   <= (taken & ~take_late) | (use_purge ? purge_wheel_i : '0);
+    sel_late_o    <= (taken & take_late) | (use_purge ? purge_late_i : '0);
+    sel_drop_o    <= use_purge || credited == '0;
+    sel_purge_o   <= use_purge;
+    sel_prev_o    <= purge_prev_i;
     late_item_q   <= moved_item;
   end
 
@@ -450,5 +493,7 @@ module jtg_sched_select
               (winner & ~credit_next_ok_i & ~((take_late & late_stale) | (~take_late & wheel_stale_i)))
               == '0)
   `JTG_ASSERT(CreditedFirst, credited != '0 |-> candidate == credited)
+  `JTG_ASSERT(PurgeAlone, use_purge |-> taken == '0)
+  `JTG_ASSERT(PurgeAtHeadOnce, $onehot0({purge_wheel_i, purge_late_i}))
 
 endmodule

@@ -28,6 +28,7 @@ module jtg_sched_wheel
     output logic     [  LinkPorts-1:0]               link_write_o,
     output logic     [  LinkPorts-1:0][FlowBits-1:0] link_flow_o,
     output logic     [  LinkPorts-1:0][FlowBits-1:0] link_next_o,
+    output logic                                     walk_o,
     output logic     [   FlowBits-1:0]               walk_flow_o,
     input  logic     [   FlowBits-1:0]               walk_next_i,
     output logic                                     migrating_o
@@ -595,6 +596,7 @@ module jtg_sched_wheel
     end
   end
 
+  assign walk_o = walk_valid_q;
   assign walk_flow_o = walk_flow_q;
   // The block opens with a fine read and a write still in flight. The migration stays active for
   // one more cycle, in which its last write lands.
