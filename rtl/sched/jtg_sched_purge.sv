@@ -98,8 +98,9 @@ module jtg_sched_purge
   cycle_t forward_due_q;
 
   jtg_ram_1r1w #(
-      .DEPTH(FLOWS_PER_PORT),
-      .WIDTH(CycleBits)
+      .DEPTH       (FLOWS_PER_PORT),
+      .WIDTH       (CycleBits),
+      .COLLISION_OK(1'b1)
   ) u_due (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
