@@ -678,47 +678,52 @@ A drop sends nothing and takes no credit, so it never waits for a free cycle of
 the choice. The select stage registers one selection a cycle, of one of two
 kinds. A choice selection is the winner of the credited set. It commits under the
 conditions of a choice (see Commit stage), sets the commit stage's flag of a
-choice in the last cycle and is dropped instead when the commit finds it stale. A
-drop selection is a stale offer of the drop bits or the port's purge candidate.
-It commits whenever the run is live and not stopping, which are registers, so the
-commit of a drop is known at the start of its cycle, and it does not set the
-flag.
+choice in the last cycle, and is dropped in place of the choice when the commit
+finds it stale. A drop selection is the winner of the drop bits or the port's
+purge candidate. It commits whenever it is valid and the run is live and not
+stopping, which are registers, so the commit of a drop is known at the start of
+its cycle, and it does not set the flag.
 
-The select stage of ``s`` forms three records from the same view: the credited
-winner, the drop winner of the drop bits with the excluded channels masked, and
-the drop winner with the channel of the registered selection masked as well.
-The register takes the third when the commit of ``s`` chooses, because ``s + 1``
-cannot choose and the chosen channel's next head is not in the view. Otherwise
-it takes the credited winner, and the second record when the credited set is
-empty. The commit of ``s`` picks between these in front of the selection
-registers, as it picks the other registers of the choice. When the drop winner
-of a record is empty, the record takes the purge candidate, unless the registered
-selection is a purge that commits in ``s``.
+The select stage of ``s`` searches the credited set, or the drop bits when the
+credited set is empty, as before. When the commit of ``s`` commits a choice
+selection, ``s + 1`` cannot choose, so the record of ``s + 1`` is the purge
+candidate instead, and the winner is masked out of the read-out by that commit.
+When the search finds neither, the record is the purge candidate as well. The
+candidate's flow, due, head position and predecessor enter the read-out of the
+selection record beside the channels' picks, so the late commit steers only the
+last gates of the read-out. The drop bits and the candidate are left out when the
+commit of ``s`` is a drop, or a drop took place in ``s - 1``, which leaves at
+least one cycle without a commit in every three and keeps the formation slot and
+the flow RAM's read port free for the start sequencer, an enable and a table
+read.
 
-Excluded channels are masked out of the credited set and the drop bits alike. A
-drop that commits in ``s`` pops its head, or removes the second of a queue, or
-unlinks a cell behind the second. The first two leave the queue in a state that
-the order bits of ``s - 1`` do not show (the popped head is still in the view, and
-a refill is pending that a pop in ``s + 1`` may not meet), so the select stage of
-``s`` masks that channel. A drop of the third kind changes no item, no size class
-that the order stage reads and no refill, so it masks nothing. The masks come
-from the registered selection, the drop commit and the purge compares of the
-queues, all known early in ``s``.
+A drop that commits in ``s`` pops a queue's head (a drop bit or a candidate at a
+head), removes the second of a queue or unlinks a cell behind the second. The
+first two leave the queue in a state that the order bits of ``s - 1`` do not show
+(the popped head is still in the view, and a refill is pending that a pop in
+``s + 1`` may not meet), so the select stage of ``s`` masks that channel out of
+the credited set and the drop bits. A drop of the third kind changes no item, no
+size class that the order stage reads and no refill, so it masks nothing. The
+masks come from the registered selection, the drop commit and the purge compares
+of the queues, all known early in ``s``. A cell of a masked channel that has
+credit only from ``s + 1`` on and is due in ``s + 3`` is chosen one cycle late
+(see the known issues).
 
 The order stage needs no change. A drop that commits in ``c`` is the commit of
 ``c`` for the order stage, which forms the replacement as its item for ``c + 2``
 from the selection's due. A choice in ``c + 1`` after a drop in ``c`` is made
-from order bits of ``c - 1``, which show every item of ``c + 1`` but the popped
+from order bits of ``c - 1``, which show every item of ``c + 1`` but a popped
 head, whose channel is masked. The formation takes the slots of both commits,
-one a cycle. A pending enable or the start sequencer waits for a cycle without
-a commit, as before.
+one a cycle. The start sequencer, a pending enable and a table read wait for a
+cycle without a commit.
 
 Purge candidate
 ~~~~~~~~~~~~~~~
 
-A stale cell behind the head of its queue is not in the view, so the port finds
-it by flow. The purge unit (``jtg_sched_purge``) classifies one flow a cycle in
-three stages.
+A stale cell behind the head of its queue is not in the view, and a stale head
+is a drop bit only when it is its channel's offer, so the port finds stale cells
+by flow as well. The purge unit (``jtg_sched_purge``) classifies one flow a cycle
+in three stages.
 
 .. list-table:: Purge stages of one flow
    :header-rows: 1
@@ -729,12 +734,12 @@ three stages.
    * - read ``k - 1``
      - the flow is picked: the flow of a write performed in ``k - 2`` (the
        flow table unit's registered write), otherwise the sweep counter. The
-       due copy is read for it. A flow held from ``k - 1`` needs no read
+       due copy is read for it
    * - classify ``k``
-     - the due from the copy (or the held due), the flow's ``stale_q``, its
-       compares with the sixteen heads, seconds and refill flows of the queues,
-       and the search of the next pointers for its predecessor. The candidate
-       and its predecessor go to the select stage
+     - the flow read in ``k - 1``, or the flow held from ``k - 1`` with its due
+       when there was no write. Its ``stale_q``, its compares with the sixteen
+       heads and seconds of the queues and the search of the next pointers for
+       its predecessor. The candidate and its predecessor go to the select stage
    * - purge ``k + 1``
      - the drop selection commits. The queues and the next pointers remove the
        cell, and the formation forms the replacement
@@ -742,45 +747,53 @@ three stages.
 The due copy is a RAM of the due store's size, written with the due store at
 placement, whose read takes the write of the same cycle by a compare of the two
 addresses. The candidate of ``k`` is valid when ``stale_q`` is set, the due is at
-most ``now`` and the flow is the second or a later cell of a queue, and it is not
-made a head by the commit of ``k``. A cell due at most ``now`` was placed into
-the holding set, or its slot was scanned and its list merged into the wheel queue
-by ``now - 5``, so a cell that has a predecessor is in a wheel or late queue and
-never in a slot list of the wheel. The flow is the second of a queue when it
-equals the queue's valid second, or the flow that a pending refill loads. It is
-a later cell when the search finds its predecessor (see Next pointers). The
-commit of ``k`` makes it a head only when the commit pops a queue whose second it
-is. For a choice this is late, so the record that the commit of ``k`` selects
-(the third record) tests it from the registered selection's source and second,
-and the second record, taken when no choice commits, tests it only against a
-drop that pops.
+most ``now`` and the flow is a head, the second or a later cell of a queue, and
+the commit of ``k`` neither takes it nor makes it a head. A cell due at most
+``now`` was placed into the holding set, or its slot was scanned and its list
+merged into the wheel queue by ``now - 5``, so a cell that has a predecessor is
+in a wheel or late queue and never in a slot list of the wheel. The flow is the
+second of a queue when it equals the queue's second. It is a later cell, or the
+second that a pending refill loads, when the search finds its predecessor (see
+Next pointers). The queue registers of ``k`` hold the moves of ``k - 1``, which
+the specification makes in ``k``, so a cell that moves in ``k`` is classified
+from ``k + 1`` on, and the specification takes the queues before the moves of
+``k``. The commit of ``k`` takes the cell or makes it a head only when it pops a
+queue whose head or second it is. For a choice this is late, so the unit forms
+the candidate both ways, and the select stage picks one by the commit.
 
 A candidate that is not purged in ``k + 1`` is held: the unit classifies the
-same flow again in ``k + 1`` from the held flow and due, and the sweep counter
-does not move. A write performed in ``k - 1`` takes the place of the held flow.
-The sweep counter is a flow index, cleared at run start and stepped at the end
-of every cycle whose classification came from it, so the counter in ``k - 1`` is
-the sweep's next flow.
+same flow again in ``k + 1`` from the held flow and due. A write performed in
+``k - 1`` takes the place of the held flow. The sweep counter is a flow index,
+cleared by the start event and stepped at the end of each cycle whose read the
+next classification takes, which is known then from the registered write and
+the select stage's hold. The first flow it gives is classified in the second
+cycle after the start event.
 
-The purge in ``c`` acts on each queue from its state as the cycle finds it, with
+A candidate at a head is purged as a drop of that head: the record carries the
+queue's source bit, the commit pops it and the channel is masked. Behind the head
+the purge in ``c`` acts on each queue from its state as the cycle finds it, with
 the refill of that cycle loaded, before the merge or move of the cycle:
 
 * the flow is the queue's second: the second is removed. A queue of two cells
   keeps one, and its tail becomes the head. A queue of three or more starts a
   refill of the second from ``next[flow]``, read by the refill port in ``c``,
-  with the due store read in ``c`` as for a pop, and the channel is masked in
-  ``c + 1``,
+  with the due store read in ``c`` as for a pop,
 * the flow is the queue's tail and not its second: the tail becomes the
   predecessor, and a queue whose second is the predecessor keeps two cells.
 
-A cell further inside a queue changes no queue register. In every case but the
-second the next pointers unlink the cell: a request writes ``next[prev]`` with
-``next[flow]`` read by the refill port in ``c``, or with the head of a merge or
-move of ``c`` into the queue whose tail the flow is. A merge or move into that
-queue in ``c`` still writes ``next[flow]``, which no read follows. Consecutive
-purges are excluded, so the predecessor found in ``k`` is still the predecessor
-in ``k + 1``: a pop in ``k`` can only turn a third cell into the second, which
-the purge then finds as the refill flow.
+A cell further inside a queue changes no queue register. In every case the next
+pointers unlink the cell: a request writes the pointer of the cell before it
+(the head for a second, the search's predecessor otherwise) with ``next[flow]``
+read by the refill port in ``c``, or with the head of a merge or move of ``c``
+into the queue whose tail the flow is, and writes the entry's link flag clear
+when the flow was the tail and nothing was appended. A merge or move into that
+queue in ``c`` still writes ``next[flow]``, which the flow's unlink clears. No
+drop follows a purge within two cycles, so the predecessor found in ``k`` is
+still the predecessor in ``k + 1``: a pop in ``k`` can only turn a third cell into
+the second, which the purge then finds in the refill it loads.
+
+Reset and the clear after a stop drop the link flags, the purge unit's held
+flow and its read of a write. The sweep counter is cleared by the start event.
 
 Predicted credit
 ~~~~~~~~~~~~~~~~
@@ -959,9 +972,10 @@ slot, and at the sequencer's next flow while the sequencer runs. The profile
 RAM is read at the picked profile number in both banks. The flow RAM's read
 port is therefore free in every cycle without a commit, a sequencer read or an
 enable's slot, and a software read of the transmit flow table takes the first
-such cycle. Commits are at least two cycles apart and an enable's slot follows
-its write within two cycles, so outside the run start and the sweep a read is
-performed at most four cycles after it is issued.
+such cycle. Choices are at least two cycles apart and no drop follows a drop
+within two cycles, so every four consecutive cycles hold one without a commit,
+and an enable takes at most one of them. Outside the run start and the sweep a
+read is therefore performed at most eight cycles after it is issued.
 
 .. list-table:: Formation stages
    :header-rows: 1
@@ -1164,8 +1178,8 @@ from the F2 registers, so the order stage of ``c + 2`` compares the next
 successor's due from the new delta and the paced due from the new beat count.
 The flow RAM and ideal RAM words read in ``c + 2`` are written by F2 in the
 same cycle and reach F1 through the registered write data. No flow is in F1
-while its commit reads, because two commits are at least two cycles apart and
-an enable's or the start's flow has no cell.
+while its commit reads, because the flow in F1 was committed or enabled in the
+cycle before, and its next cell is not placed yet.
 
 A flow write to ``j`` against a formation of ``j``. Performed in ``c``, the
 commit finds the cell stale and drops it, and the replacement is formed from
@@ -1476,7 +1490,8 @@ place replacements in consecutive cycles, so the wait is bounded by the stale
 cells of the port, each of which is dropped once. The write also zeroes the flow's slip counters. The builder
 reports a first beat accepted in ``w`` in ``w + 1``, and the zeroing waits for that
 report's update, so the cell is counted before the zeroing. The enable holds a
-single flow. During the run, it is formed within two cycles of its write. A
+single flow. During the run, it is formed in the first cycle without a commit,
+at most four cycles after its write. A
 second write to the flow of a pending enable waits like any other write. The
 first cell is formed from the first write's entry and placed, and the second
 write, performed from the cycle after that formation slot on, finds the flow
@@ -1561,8 +1576,8 @@ most, so the builder is idle by ``n + 15``. ``RUNNING`` then clears by ``n + 24`
 and by ``n + 10`` when the port has nothing to send at the stop. Software arms a
 start after ``STATUS`` shows ``RUNNING`` clear.
 
-A ``RESYNC`` quiesce blocks commits from ``b + 1``. The order and select stages keep
-running. In the ``LOAD`` cycle the credit manager predicts ``CREDIT_INIT`` for the
+A ``RESYNC`` quiesce blocks choices from ``b + 1``, and drops go on. The order
+and select stages keep running. In the ``LOAD`` cycle the credit manager predicts ``CREDIT_INIT`` for the
 next cycle, so the select stage of ``LOAD`` can choose for ``LOAD + 1``.
 
 Sequence numbers at run stop

@@ -336,7 +336,7 @@ module jtg_sched_table
   `JTG_ASSERT(StartAlone, start_busy |-> !choose_i)
   `JTG_ASSERT(ChosenFlowLinked, choose_i |-> linked_q[choose_flow_i])
   `JTG_ASSERT(TableNotBusy, table_i |-> !table_pending_q)
-  `JTG_ASSERT(EnableSoon, enable_pending_q && !start_busy |-> ##[0:2] !enable_pending_q)
+  `JTG_ASSERT(EnableSoon, enable_pending_q && !start_busy |-> ##[0:4] !enable_pending_q)
   `JTG_ASSERT(EnabledWhilePending, enable_pending_q |-> enable_q[enable_flow_q])
   `JTG_ASSERT(NoDoubleLink, start_slot_q && start_enabled_o |-> !linked_q[start_slot_flow_q])
   `JTG_ASSERT(NoChoiceInFlush, flush_i |-> !choose_i)
