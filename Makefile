@@ -218,7 +218,7 @@ PNR_UNITS := jtg_builder jtg_verifier jtg_checker jtg_stats jtg_control \
   jtg_credit jtg_slowpath jtg_timebase jtg_sched_run jtg_sched_form \
   jtg_sched_profile jtg_sched_slip jtg_sched_wheel jtg_sched_queue jtg_sched_order \
   jtg_sched_select jtg_sched_hold jtg_sched_fields jtg_sched_links jtg_sched_commit \
-  jtg_sched_table
+  jtg_sched_table jtg_sched_purge
 PNR_UNIT ?= jtg_builder
 # more settings of the flow for one run, for example ASAP7_USE_VT="RVT LVT"
 PNR_FLOW_ARGS ?=
@@ -235,10 +235,10 @@ unit_params_jtg_checker := NUM_PORTS FLOWS_PER_PORT WINDOW
 unit_params_jtg_control := NUM_PORTS FLOWS_PER_PORT WINDOW
 unit_params_jtg_sched_profile :=
 unit_params_jtg_sched_order := FLOWS_PER_PORT
-$(foreach u,run form table slip wheel queue select hold fields commit,$(eval unit_params_jtg_sched_$(u) := FLOWS_PER_PORT))
+$(foreach u,run form table slip wheel queue select hold fields commit purge,$(eval unit_params_jtg_sched_$(u) := FLOWS_PER_PORT))
 # the link store takes its sizes from jtg_sched (FLOWS_PER_PORT, and the
 # write and read ports that the scheduler gives it)
-unit_words_jtg_sched_links = -GFLOWS=$(word 2,$(subst _, ,$(1))) -GWRITES=19 -GREADS=2
+unit_words_jtg_sched_links = -GFLOWS=$(word 2,$(subst _, ,$(1))) -GWRITES=20 -GREADS=2 -GCLEARS=2
 unit_gparams = $(filter $(foreach n,$(unit_params_$(1)),-G$(n)=%),$(call gparams,$(2))) \
   $(call unit_words_$(1),$(2))
 # flow settings of a single unit
