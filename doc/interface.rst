@@ -422,8 +422,10 @@ The planned first-beat cycle ``P_k`` of a credit-paced cell is ``s`` computed as
 ``tready`` were high from cycle ``c_k`` on. The slip of a cell is its first-beat accept
 cycle minus its due cycle. With credit, ``tready`` high and cells whose ideal
 intervals on the port do not overlap, every slip is zero and the first beat is
-accepted less than one cycle after its ideal time, unless a drop excludes the
-cell's channel (see below) in the cycle in which the cell would be chosen.
+accepted less than one cycle after its ideal time, unless a stale cell is
+dropped in place of a choice in the cycle before the one in which the cell
+would be chosen, or a drop excludes the cell's channel in that cycle (see
+below).
 
 Each flow counts its cells with a nonzero slip, the sum of its slips and its largest
 slip (32 bits each, saturating), read through the slip table.
