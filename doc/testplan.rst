@@ -526,6 +526,13 @@ channel 5 has credit.
        40 cycles apart, beside flow 37 on channel 5 with a gap of 20.5 cycles.
        Every first beat of flow 37 is accepted 0 to 1 cycle after its ideal
        time, its slip table stays zero, and ``TX_DROPPED`` counts every write.
+   * - ``HeadDropBeforeACreditReturn``
+     - Flow A's cell (due ``d``, ideal time ``d - 0.9``) and flow B's (due
+       ``d + 2``, ideal time ``d + 1.5``) head channel 2's wheel queue, and a
+       single credit returned in ``d - 2`` counts from ``d``. A is disabled by a
+       write performed in ``d - 6``, ``d - 5`` or ``d - 4``, one episode each.
+       B's first beat is accepted 0 to 1 cycle after its ideal time, its slip
+       table stays zero, and ``TX_DROPPED`` counts every write.
 
 Profile state
 -------------

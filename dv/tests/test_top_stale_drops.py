@@ -4,7 +4,8 @@ import pyuvm
 
 from dv.env.jtg_env import JtgTest
 from dv.model.cell import decode_header
-from dv.model.emission import TABLE_WRITE_DELAY, FlowConfig, Profile, cycles
+from dv.model.emission import CREDIT_RETURN_DELAY, KIND_ON_OFF, TABLE_WRITE_DELAY, FlowConfig, Profile, cycles
+from dv.model.fabric import FabricSettings
 
 PARAMETER_SETS = [dict(NUM_PORTS=2, FLOWS_PER_PORT=64, WINDOW=32)]
 TIMEOUT_S = 600
@@ -269,3 +270,103 @@ class DropsOfTwoFlowsBesideACreditedFlow(RewritesBesideACreditedFlow):
 
     SEED = 67
     REWRITTEN = [(12, 2), (20, 3)]
+
+
+@pyuvm.test()
+class HeadDropBeforeACreditReturn(StaleDropTest):
+    """Channel 2 has no credit while flow A's cell, due in d, and flow B's cell, due in d + 2, head its
+    wheel queue, and one credit returned in d - 2 counts from d. A is disabled by a write performed in w,
+    so its cell is dropped without a credit. The ideal times are d - 0.9 for A and d + 1.5 for B, so the
+    64-byte cells do not overlap, and B's first beat must be accepted 0 to 1 cycle after its ideal time
+    with no slip.
+
+    Each pair sends a first cell with the two credits loaded or returned for it, which puts the fraction
+    of its gap into the ideal time of its second cell. Episodes 200 cycles apart aim w at d - 6, d - 5
+    and d - 4, and the last of these must be met.
+    """
+
+    FABRIC = FabricSettings(withhold=1.0)
+    SEED = 71
+    CHANNEL = 2
+    SWEEP = (-6, -5, -4)
+    MET = -4
+    FIRST = 200
+    PERIOD = 200
+    # run cycles from t: first cells, d, and the return that lets the next first cells go
+    A_START = -3
+    B_START = 0
+    DUE = 29
+    REFILL = -40
+    A_GAP = 31.1
+    # B's ideal time d + 1.5 in half cycles from t
+    B_GAP_HALVES = 61
+    ONCE = cycles(60000)
+
+    def pair(self, number):
+        return 8 + 2 * number, 9 + 2 * number
+
+    async def scenario(self):
+        board = self.scoreboard
+        channel = self.CHANNEL
+        profiles = [Profile(kind=KIND_ON_OFF, length=64, a=cycles(self.A_GAP), b=self.ONCE, burst=2),
+                    Profile(kind=KIND_ON_OFF, length=64, a=cycles(self.B_GAP_HALVES / 2), b=self.ONCE, burst=2)]
+        flows = {}
+        starts = [self.FIRST + number * self.PERIOD for number in range(len(self.SWEEP))]
+        for number, t in enumerate(starts):
+            first, second = self.pair(number)
+            flows[first] = FlowConfig(enable=True, tag=first, channel=channel, profile=0, start_offset=t + self.A_START)
+            flows[second] = FlowConfig(enable=True, tag=second, channel=channel, profile=1,
+                                       start_offset=t + self.B_START)
+        await self.program(profiles, flows, {channel: 2})
+        n0 = await self.start_run()
+
+        # the load gives the first pair its two credits
+        for number, t in enumerate(starts):
+            if number:
+                self.bench.credit.add(n0 + t + self.REFILL, 0, channel, 2)
+            self.bench.credit.add(n0 + t + self.DUE - CREDIT_RETURN_DELAY, 0, channel, 1)
+
+        writes = []
+        for number, (t, aim) in enumerate(zip(starts, self.SWEEP)):
+            first, _ = self.pair(number)
+            disabled = FlowConfig(enable=False, tag=first, channel=channel)
+            at = n0 + t + self.DUE + aim - self.command_lead()
+            _, accepted, idle = await self.timed_flow_write(first, disabled, at=at)
+            writes.append((accepted + TABLE_WRITE_DELAY - n0, idle - n0))
+        await self.bench.wait_cycle(n0 + starts[-1] + self.PERIOD)
+        await self.bench.wait_cycles(COUNTER_LAG)
+        dropped = await self.dropped()
+        slips = [await self.regs.table_read("SLIP", self.pair(number)[1], 4) for number in range(len(starts))]
+
+        returns = [cycle - n0 for cycle, port, where, count in self.bench.credit.transfers
+                   if port == 0 and where == channel and count == 1]
+        offsets = []
+        for number, t in enumerate(starts):
+            first, second = self.pair(number)
+            due = t + self.DUE
+            write, idle = writes[number]
+            offsets.append(write - due)
+            where = f"episode {number} (d {due}, w - d {write - due}, aimed {self.SWEEP[number]})"
+            board.expect(write <= idle, f"{where}: write performed from {write}, TBL_CMD idle in {idle}")
+            board.expect(due - CREDIT_RETURN_DELAY in returns,
+                         f"{where}: no return transferred in {due - CREDIT_RETURN_DELAY}, returns in {returns}")
+            board.expect([cell[0] for cell in self.cells(first)] == [0],
+                         f"{where}: flow {first} sent {self.cells(first)}, only its first cell wanted")
+
+            sent = self.cells(second)
+            board.expect([cell[:2] for cell in sent] == [(0, channel), (1, channel)],
+                         f"{where}: flow {second} sent (seq, channel, accept) {sent}, two cells on channel {channel}"
+                         f" wanted")
+            accept = sent[1][2] if len(sent) > 1 else None
+            lag = None if accept is None else (2 * (accept - t) - self.B_GAP_HALVES) / 2
+            board.notes.append(f"{where}: flow {second} second cell accepted in {accept}, {lag} cycles after its"
+                               f" ideal time, slip table {slips[number]}")
+            board.expect(lag is not None and 0 <= lag <= 1,
+                         f"{where}: flow {second} first beat accepted in {accept}, {lag} cycles after its ideal time"
+                         f" {t + self.B_GAP_HALVES / 2}, 0 to 1 wanted")
+            board.expect(slips[number][:3] == [0, 0, 0],
+                         f"{where}: flow {second} slip table (slipped cells, sum, largest, sent) {slips[number]},"
+                         f" no slip wanted")
+        board.expect(self.MET in offsets, f"writes performed {offsets} cycles from d, {self.MET} not met")
+        board.expect(dropped == len(starts), f"TX_DROPPED of port 0 is {dropped}, one drop for each of the"
+                                             f" {len(starts)} disabled flows wanted")
