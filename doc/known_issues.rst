@@ -121,30 +121,31 @@ Timing and area
 Function
 --------
 
-Two faults of the emission rule for flows rewritten during a run are known. The
-six cases of ``test_top_stale_drops`` fail on them and are listed in
-``dv/known_failing.txt``. No other functional fault is known.
+No functional fault of the current build is known. Two limits of the emission
+rule can delay a cell with credit by one cycle when a stale cell is dropped just
+before it. ``HeadDropBeforeACreditReturn`` in ``test_top_stale_drops`` shows the
+first and is listed in ``dv/known_failing.txt``.
 
 .. list-table::
    :header-rows: 1
 
    * - Issue
      - Reason
-   * - A stale cell behind a cell without credit waits with it
-     - A stale cell keeps its place in the wheel or late queue of its old
-       channel, because each flow has one next pointer and a cell cannot leave
-       the middle of a list. It is dropped without credit only once it is its
-       channel's offer. If a cell of another flow ahead of it waits for credit
-       that never returns, the written flow sends nothing until a stop
-       (``MovedSecondInWheelQueue``, ``MovedDeepInWheelQueue``,
-       ``MovedInLateQueue``, ``MovedBeforeItsDue``).
-   * - A drop without credit can delay a cell with credit by one cycle
-     - A stale cell on a channel without credit is dropped only in a cycle in
-       which no channel with credit offers, but the drop blocks the next cycle
-       as any commit does. A cell that first becomes an offer in that cycle is
-       chosen one cycle later, and its first beat is accepted 1.5 cycles after
-       its ideal time (``DropsBesideACreditedFlow``,
-       ``DropsOfTwoFlowsBesideACreditedFlow``).
+   * - A drop of a stale head hides its channel from the next choice
+     - The select stage chooses for the next cycle from order bits formed two
+       cycles ahead, which still show the dropped head, so it leaves the
+       dropped cell's channel out for one cycle. A cell behind it whose credit
+       returns in time to be chosen in that cycle is chosen one cycle late, and
+       its first beat is accepted up to 1.5 cycles after its ideal time. Showing
+       the channel's next cell would need a second popped-head row in the order
+       stage, for the drop selected one cycle after the commit it follows
+       (interface specification, Emission rule).
+   * - A stale cell with credit is dropped in place of a choice
+     - A stale cell that wins the choice on a channel with credit is dropped in
+       the choice's cycle, and no cell is chosen in the next cycle, as after a
+       choice. A cell that is first due in that cycle is chosen one cycle late.
+       A write rarely meets its flow's cell at the head of a channel with
+       credit, because such a cell leaves within two cycles of its due.
 
 Verification
 ------------
