@@ -144,8 +144,6 @@ first and is listed in ``dv/known_failing.txt``.
      - A stale cell that wins the choice on a channel with credit is dropped in
        the choice's cycle, and no cell is chosen in the next cycle, as after a
        choice. A cell that is first due in that cycle is chosen one cycle late.
-       A write rarely meets its flow's cell at the head of a channel with
-       credit, because such a cell leaves within two cycles of its due.
 
 Verification
 ------------
