@@ -37,6 +37,7 @@ SOURCES = [
     "rtl/jtg_prefix_adder.sv",
     "rtl/sched/jtg_sched_pkg.sv",
     "rtl/sched/jtg_sched_links.sv",
+    "rtl/sched/jtg_sched_purge.sv",
     "rtl/sched/jtg_sched_wheel.sv",
     "rtl/sched/jtg_sched_queue.sv",
     "rtl/sched/jtg_sched_hold.sv",
