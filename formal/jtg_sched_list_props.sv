@@ -61,10 +61,21 @@ module jtg_sched_list_props
     input logic       [   NumChannels-1:0][FlowBits-1:0] move_flow,
     input logic       [   NumChannels-1:0]               pop_wheel,
     input logic       [   NumChannels-1:0]               pop_late,
+    input logic       [   NumChannels-1:0]               wheel_second_valid,
+    input logic       [   NumChannels-1:0][FlowBits-1:0] wheel_second_flow,
+    input logic       [   NumChannels-1:0]               late_second_valid,
+    input logic       [   NumChannels-1:0][FlowBits-1:0] late_second_flow,
     input logic                                          chose_q,
+    input logic                                          commit,
     input logic                                          choose,
+    input logic                                          drop,
+    input logic                                          stale,
+    input logic                                          sel_purge,
     input logic       [      FlowBits-1:0]               choice_flow,
-    input cycle_t                                        choice_due
+    input cycle_t                                        choice_due,
+    // next pointers and link flags, with the requests of the last cycle
+    input logic       [FLOWS_PER_PORT-1:0]               link_live,
+    input logic       [      FlowBits-1:0]               link_next  [FLOWS_PER_PORT]
 );
 
   localparam int unsigned CountBits = FlowBits + 2;
@@ -181,7 +192,9 @@ module jtg_sched_list_props
   // events of the tracked flow
   logic placed;
   logic placed_hold;
+  logic purge;
   logic committed;
+  logic purged;
   logic moved;
   channel_t moved_channel;
   logic from_wheel;
@@ -201,7 +214,10 @@ module jtg_sched_list_props
   assign block = due_q[CycleBits-1:RangeSlotBits];
   assign placed = place && !clear && place_flow == tracked_q;
   assign placed_hold = placed && place_hold;
-  assign committed = choose && choice_flow == tracked_q;
+  // A purge is a drop that pops no queue: it takes the cell from behind a head.
+  assign purge = drop && sel_purge && pop_wheel == '0 && pop_late == '0;
+  assign committed = commit && choice_flow == tracked_q;
+  assign purged = purge && choice_flow == tracked_q;
   assign scanned = scan && where_q == AtFine &&
                    scan_slot[FineSlotBits-1:0] == due_q[FineSlotBits-1:0];
   assign migrated = migrate_start && where_q == AtCoarse &&
@@ -285,17 +301,21 @@ module jtg_sched_list_props
 
   // a cell is placed only for a linked flow without one, and taken only from where it is
   logic taken_right;
+  logic purged_right;
   logic moved_right;
 
   assign taken_right = (where_q == AtWheel && from_wheel) || (where_q == AtLate && from_late) ||
                        ((where_q == AtHold || placed_hold) && from_mover);
+  assign purged_right = purged &&
+      ((where_q == AtWheel && !(wheel_valid[channel_q] && wheel_flow[channel_q] == tracked_q)) ||
+       (where_q == AtLate && !(late_valid[channel_q] && late_flow[channel_q] == tracked_q)));
   assign moved_right = (where_q == AtHold && moved_channel == channel_q) ||
                        (where_q == AtNone && placed_hold && moved_channel == place_channel);
 
   `JTG_PROVE(ListPlacedOnce, !placed || where_q == AtNone)
   `JTG_PROVE(ListPlacedLinked, !placed || linked_q[tracked_q])
-  `JTG_PROVE(ListTakenWhereHeld, !committed || taken_right)
-  `JTG_PROVE(ListPopIsChoice, (from_wheel || from_late || from_mover) == committed)
+  `JTG_PROVE(ListTakenWhereHeld, !committed || taken_right || purged_right)
+  `JTG_PROVE(ListPopIsCommit, (from_wheel || from_late || from_mover) == (committed && !purged))
   `JTG_PROVE(ListMovedFromHold, !moved || moved_right)
 
   // wheel: coarse slot of its own block, migration, fine slot and scan
@@ -358,7 +378,7 @@ module jtg_sched_list_props
     end else if (clear) begin
       cells_q <= '0;
     end else begin
-      cells_q <= cells_q + count_t'(place) - count_t'(choose);
+      cells_q <= cells_q + count_t'(place) - count_t'(commit);
     end
   end
 
@@ -372,6 +392,38 @@ module jtg_sched_list_props
   assign formations = count_t'(f1_valid_q) + count_t'(place) + count_t'(enable_pending_q);
 
   `JTG_PROVE(ListCount, !live || linked == cells_q + formations)
+
+  // A drop that pops a head or purges a second leaves its channel out of the
+  // next cycle, which then offers nothing there.
+  logic [NumChannels-1:0] excluded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      excluded_q <= '0;
+    end else begin
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        excluded_q[channel] <= drop && (pop_wheel[channel] || pop_late[channel] ||
+            (purge && ((wheel_second_valid[channel] && wheel_second_flow[channel] == choice_flow) ||
+                       (late_second_valid[channel] && late_second_flow[channel] == choice_flow))));
+      end
+    end
+  end
+
+  // no drop selection within two cycles of a drop
+  logic dropped_q;
+  logic dropped_before_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropped_q        <= 1'b0;
+      dropped_before_q <= 1'b0;
+    end else begin
+      dropped_q        <= drop || (choose && stale);
+      dropped_before_q <= dropped_q;
+    end
+  end
+
+  `JTG_PROVE(ListDropsApart, !drop || !(dropped_q || dropped_before_q))
 
   // progress: a cycle that may choose and has a due offer with credit chooses,
   // and never a cell due after a due head of the tracked flow
@@ -393,13 +445,77 @@ module jtg_sched_list_props
   end
 
   assign tracked_due = cycle_le(due_q, horizon);
-  assign tracked_head = credit_ok_i[channel_q] &&
+  assign tracked_head = credit_ok_i[channel_q] && !excluded_q[channel_q] &&
       ((where_q == AtWheel && wheel_flow[channel_q] == tracked_q && tracked_due) ||
        (where_q == AtLate && late_flow[channel_q] == tracked_q));
   assign not_later = choose && cycle_le(choice_due, due_q);
 
-  `JTG_PROVE(ListChoiceNotIdle, !(may_choose && |(offered & credit_ok_i)) || choose)
+  `JTG_PROVE(ListChoiceNotIdle, !(may_choose && |(offered & credit_ok_i & ~excluded_q)) || choose)
   `JTG_PROVE(ListHeadNotPassed, !(may_choose && tracked_head) || not_later)
+
+  // A live link names the next cell of its entry's list, so it names a listed
+  // cell behind another, from a listed cell, and at most one names a cell.
+  logic in_list;
+  logic at_head;
+  logic [FLOWS_PER_PORT-1:0] names_tracked;
+
+  assign in_list = where_q inside {AtFine, AtCoarse, AtMigrate, AtScan, AtMerge, AtWheel, AtLate};
+  assign at_head = (wheel_valid[channel_q] && wheel_flow[channel_q] == tracked_q) ||
+                   (late_valid[channel_q] && late_flow[channel_q] == tracked_q);
+
+  for (genvar flow = 0; flow < FLOWS_PER_PORT; flow++) begin : g_link
+    assign names_tracked[flow] = link_live[flow] && link_next[flow] == tracked_q;
+
+    `JTG_PROVE(ListNextToListed,
+               !names_tracked[flow] || (in_list && !at_head && FlowBits'(flow) != tracked_q))
+  end
+
+  `JTG_PROVE(ListNextFromListed, !link_live[tracked_q] || in_list)
+  `JTG_PROVE(ListNextOnce, (names_tracked & (names_tracked - 1'b1)) == '0)
+
+  // A purge of another cell keeps the link into the tracked cell, and a purge
+  // of its predecessor moves that link to the cell before the purged one.
+  logic [FlowBits-1:0] ahead;
+  logic [FlowBits-1:0] ahead_of_purged;
+  logic found_ahead;
+  logic order_check_q;
+  logic [FlowBits-1:0] order_entry_q;
+
+  always_comb begin
+    ahead = '0;
+    found_ahead = 1'b0;
+    ahead_of_purged = '0;
+    for (int flow = 0; flow < FLOWS_PER_PORT; flow++) begin
+      if (names_tracked[flow]) begin
+        ahead = FlowBits'(flow);
+        found_ahead = 1'b1;
+      end
+      if (link_live[flow] && link_next[flow] == choice_flow) begin
+        ahead_of_purged = FlowBits'(flow);
+      end
+    end
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      if (wheel_second_valid[channel] && wheel_second_flow[channel] == choice_flow) begin
+        ahead_of_purged = wheel_flow[channel];
+      end
+      if (late_second_valid[channel] && late_second_flow[channel] == choice_flow) begin
+        ahead_of_purged = late_flow[channel];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_check_q <= 1'b0;
+      order_entry_q <= '0;
+    end else begin
+      order_check_q <= purge && !purged && found_ahead && !clear &&
+                       (where_q == AtWheel || where_q == AtLate);
+      order_entry_q <= (ahead == choice_flow) ? ahead_of_purged : ahead;
+    end
+  end
+
+  `JTG_PROVE(ListPurgeKeepsOrder, !order_check_q || names_tracked[order_entry_q])
 
 endmodule
 
@@ -457,8 +573,18 @@ bind jtg_sched jtg_sched_list_props #(
     .move_flow          (move_flow),
     .pop_wheel          (pop_wheel),
     .pop_late           (pop_late),
+    .wheel_second_valid (wheel_second_valid),
+    .wheel_second_flow  (wheel_second_flow),
+    .late_second_valid  (late_second_valid),
+    .late_second_flow   (late_second_flow),
     .chose_q            (u_commit.chose_q),
-    .choose             (commit),
+    .commit             (commit),
+    .choose             (choose),
+    .drop               (drop),
+    .stale              (stale),
+    .sel_purge          (sel_purge),
     .choice_flow        (sel_flow),
-    .choice_due         (sel_due)
+    .choice_due         (sel_due),
+    .link_live          (u_links.link_d),
+    .link_next          (u_links.next_d)
 );
