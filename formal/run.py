@@ -16,7 +16,7 @@ from pathlib import Path
 FORMAL = Path(__file__).resolve().parent
 # Each process of a task (sby, yosys, a solver) may use this much processor
 # time, so the limit does not move with the machine's load. The longest task
-# needs about a third of it.
+# needs about four fifths of it.
 TASK_CPU_LIMIT_S = 900
 # wall clock of one task, for a task that waits rather than computes
 TASK_WALL_LIMIT_S = 2700
