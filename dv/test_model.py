@@ -527,9 +527,9 @@ def test_stale_cell_leaves_a_channel_without_credit(write, drop):
     assert emitter.sent[0].chosen - 32 == drop + 2 and emitter.sent[0].due == 5
 
 
-def test_stale_cell_waits_for_offers_with_credit():
-    # flow 1 on channel 0 is offered from 43 and chosen there, so the stale cell goes in 45, when channel 0
-    # has no offer and the port chooses again
+def test_stale_cell_purged_after_a_choice():
+    # the write in 40 makes flow 0's cell the purge candidate of 42 and 43, and flow 1 on channel 0 is
+    # offered from 43 and chosen there, so the cycle after that choice purges the stale cell
     emitter = make_emitter()
     emitter.credit_init[0][2] = 0
     set_profile(emitter, 0, Profile(length=64, a=cycles(10)))
@@ -538,8 +538,30 @@ def test_stale_cell_waits_for_offers_with_credit():
     emitter.schedule_start(0)
     emitter.schedule_flow_write(32 + 40, 0, FlowConfig(enable=True, channel=5, initial_seq=700, start_offset=5))
     emitter.run_until(32 + 100)
-    assert [cycle - 32 for cycle, _ in emitter.dropped] == [45]
+    assert [cycle - 32 for cycle, _ in emitter.dropped] == [44]
     assert accepts(emitter, 1)[0] == 45
+
+
+def test_stale_cell_behind_the_head_is_purged():
+    # flow 1's cell, second on channel 2 behind flow 0's, is classified in 32 after the write in 30 and
+    # purged in 33, when no channel with credit offers; flow 2 is chosen in 34 all the same, and the
+    # enable of flow 3 performed in 32 waits for 35, the first cycle without a choice or drop
+    emitter = make_emitter()
+    emitter.credit_init[0][2] = 0
+    set_profile(emitter, 0, Profile(length=64, a=cycles(10)))
+    emitter.write_flow(0, FlowConfig(enable=True, channel=2))
+    emitter.write_flow(1, FlowConfig(enable=True, channel=2, tag=1, start_offset=20))
+    emitter.write_flow(2, FlowConfig(enable=True, channel=0, tag=2, start_offset=36))
+    emitter.schedule_start(0)
+    emitter.schedule_flow_write(32 + 30, 1, FlowConfig(enable=True, channel=5, tag=1, initial_seq=700))
+    emitter.schedule_flow_command(32 + 28, 3, FlowConfig(enable=True, channel=0, tag=3, start_offset=10))
+    emitter.run_until(32 + 80)
+    assert [(cycle - 32, cell.flow, cell.seq) for cycle, cell in emitter.dropped] == [(33, 1, 0)]
+    assert emitter.flow_writes == [(32 + 28, 32 + 32, 3)]
+    assert emitter.enable_placements[0] == 32 + 37
+    sent = [(cell.flow, cell.seq, cell.chosen - 32) for cell in emitter.sent]
+    assert sent[:5] == [(2, 0, 34), (1, 700, 36), (1, 701, 38), (1, 702, 40), (3, 0, 42)]
+    assert not any(cell.flow == 0 for cell in emitter.sent)
 
 
 def test_no_choice_in_the_cycle_after_a_drop():

@@ -12,6 +12,8 @@ FIRST_BEAT_DELAY = 2
 TABLE_WRITE_DELAY = 4
 CREDIT_RETURN_DELAY = 2
 STALE_CANDIDATE_DELAY = 3
+DROP_SPACING = 3
+SWEEP_LEAD = 2
 NUM_CHANNELS = 8
 NUM_PROFILES = 64
 FRAC_BITS = 24
@@ -138,6 +140,7 @@ class TxCell:
     formed: int = 0
     placed: int = 0
     order: int = 0
+    queue: str = None
     chosen: int = None
     planned: int = None
     first_present: int = None
@@ -166,6 +169,7 @@ class FlowState:
     written_in: int = None
     stale_since: dict = field(default_factory=dict)
     in_scheduler: bool = False
+    queued: TxCell = None
     slip: SlipStats = field(default_factory=SlipStats)
 
     def restart_profile(self) -> None:
@@ -232,6 +236,14 @@ class PortState:
     beat_index: int = 0
     quiesce: str = "idle"
     dropped_at: int = None
+    committed_at: int = None
+    last_drop: int = None
+    excluded: tuple = ()
+    excluded_in: int = None
+    sweep: int = 0
+    classified: int = None
+    candidate: TxCell = None
+    candidate_in: int = None
     stop_since: int = 0
     drain_left: int = 0
     resync_request: int = None
@@ -288,6 +300,7 @@ class Emitter:
         self.enable_placements = [None] * num_ports
         self.placements = {}
         self.flow_writes = []
+        self.port_writes = {}
         self.choices = []
 
     def _new_port(self) -> PortState:
@@ -382,8 +395,11 @@ class Emitter:
             wheel = cell.due >= run_cycle + PLACEMENT_THRESHOLD
         if wheel:
             heapq.heappush(port.wheel[cell.channel], (cell.due, cell.order, cell))
+            cell.queue = "wheel"
         else:
             port.holding[cell.channel].append(cell)
+            cell.queue = "holding"
+        self.flows[cell.flow].queued = cell
 
     # one cycle
     def step(self) -> None:
@@ -445,14 +461,15 @@ class Emitter:
 
             # holding to late
             late_before = [len(queue) for queue in port.late]
-            moved = [False] * NUM_CHANNELS
+            moved = [None] * NUM_CHANNELS
             for channel in range(NUM_CHANNELS):
                 ready = [cell for cell in port.holding[channel] if cell.due <= run_cycle + CHOICE_LEAD]
                 if ready:
                     first = min(ready, key=lambda item: (item.due, item.order))
                     port.holding[channel].remove(first)
                     port.late[channel].append(first)
-                    moved[channel] = True
+                    moved[channel] = first
+                    first.queue = "late"
 
             # presentation and acceptance
             presented_first = False
@@ -519,50 +536,80 @@ class Emitter:
                 else:
                     port.starve[channel] = 0
 
-            # choice
-            # a drop takes the place of a choice, so the cycle after it chooses nothing
+            # a channel whose head or second cell was dropped in the cycle before offers nothing
+            excluded = port.excluded if port.excluded_in == cycle else ()
+            open_offers = [None if channel in excluded else offers[channel] for channel in range(NUM_CHANNELS)]
+            heads = self._heads(port)
+
+            # choice, where a stale cell chosen is dropped and the cycle after it chooses nothing
+            active = self.running and not stopping
             may_choose = (
-                self.running and not stopping and port.quiesce == "idle"
+                active and port.quiesce == "idle"
                 and (port.slot is None or presented_first)
                 and port.dropped_at != cycle - 1
             )
             committed = False
+            dropped = None
+            purged = None
             if may_choose:
-                candidates = [(offers[ch][1].due, ch) for ch in range(NUM_CHANNELS)
-                              if offers[ch] is not None and port.credits[ch] > 0]
-                # stale offers of channels without credit compete only when no channel with credit offers
-                if not candidates:
-                    candidates = [(offers[ch][1].due, ch) for ch in range(NUM_CHANNELS)
-                                  if offers[ch] is not None and self._stale_candidate(offers[ch][1], cycle)]
+                candidates = [(open_offers[ch][1].due, ch) for ch in range(NUM_CHANNELS)
+                              if open_offers[ch] is not None and port.credits[ch] > 0]
                 if candidates:
                     _, channel = min(candidates)
-                    source, cell = offers[channel]
-                    self.choices.append(ChoiceRecord(
-                        cycle=cycle, port=port_index, channel=channel, source=source, cell=cell,
-                        wheel=sorted(entry[0] for entry in port.wheel[channel]),
-                        late_before=late_before[channel], moved=moved[channel]))
-                    if source == "wheel":
-                        heapq.heappop(port.wheel[channel])
-                    else:
-                        port.late[channel].popleft()
-                    state = self.flows[cell.flow]
+                    source, cell = open_offers[channel]
+                    self._record_choice(port, port_index, cycle, channel, source, cell, late_before, moved)
+                    self._take_head(port, channel, source)
                     committed = True
-                    if cell.generation != state.generation:
+                    port.committed_at = cycle
+                    if cell.generation != self.flows[cell.flow].generation:
                         port.dropped_at = cycle
-                        self._drop(cell, cycle, run_cycle)
+                        dropped = cell
+                        self._drop_from(port, cell, cycle, run_cycle, head=True)
                     else:
                         self._choose(port, cell, cycle, run_cycle, remaining_at_choice if presenting is not None else 0)
                         chosen_now[port_index][channel] = 1
 
+            # drop cycle
+            if active and not committed and (port.last_drop is None or cycle - port.last_drop >= DROP_SPACING):
+                credited = any(open_offers[ch] is not None and port.credits[ch] > 0 for ch in range(NUM_CHANNELS))
+                if not credited:
+                    stale = [(open_offers[ch][1].due, ch) for ch in range(NUM_CHANNELS)
+                             if open_offers[ch] is not None and self._stale_candidate(open_offers[ch][1], cycle)]
+                    if stale:
+                        _, channel = min(stale)
+                        source, cell = open_offers[channel]
+                        self._record_choice(port, port_index, cycle, channel, source, cell, late_before, moved)
+                        self._take_head(port, channel, source)
+                        dropped = cell
+                        self._drop_from(port, cell, cycle, run_cycle, head=True)
+                purge = port.candidate if port.candidate_in == cycle - 1 else None
+                if dropped is None and purge is not None and (not credited or port.committed_at == cycle - 1):
+                    dropped = purged = purge
+                    self._purge(port, purge, cycle, run_cycle)
+
+            # purge candidate, with the flow's cell as this cycle's choice or drop left its queue
+            if self.running and cycle >= self.start_cycle + SWEEP_LEAD:
+                flow = self._classify(port, port_index, cycle, purged)
+                cell = self.flows[flow].queued
+                candidate = None
+                if cell is not None and cell.queue in ("wheel", "late") and all(cell is not item for item in moved) \
+                        and cell.generation != self.flows[flow].generation and cell.due <= run_cycle \
+                        and (id(cell) in heads or not self._is_head(port, cell)):
+                    candidate = cell
+                port.classified = flow
+                port.candidate = candidate
+                port.candidate_in = cycle
+
             # an enabled first cell waits for a cycle without a choice or drop, and for the start's
             # last formation
             start_done = self.start_cycle is None or cycle >= self.start_cycle + self.flows_per_port + 2
-            for entry in [item for item in self.pending_enables
-                          if item[0] < cycle and start_done and item[1].port == port_index]:
-                placed = run_cycle + PLACEMENT_DELAY + int(committed)
-                self._schedule_placement(placed, entry[1])
-                self.enable_placements[port_index] = self.absolute(placed)
-                self.pending_enables.remove(entry)
+            if not committed and dropped is None:
+                for entry in [item for item in self.pending_enables
+                              if item[0] < cycle and start_done and item[1].port == port_index]:
+                    placed = run_cycle + PLACEMENT_DELAY
+                    self._schedule_placement(placed, entry[1])
+                    self.enable_placements[port_index] = self.absolute(placed)
+                    self.pending_enables.remove(entry)
 
         # credit counters for the next cycle
         for port_index, port in enumerate(self.ports):
@@ -599,6 +646,12 @@ class Emitter:
         self.start_cycle = cycle
         self.stop_cycle = None
         self.n0 = cycle + self.flows_per_port + START_EXTRA
+        for port in self.ports:
+            port.sweep = 0
+            port.candidate = None
+            port.candidate_in = None
+            port.classified = None
+            port.excluded_in = None
 
     def _start_flow(self, flow: int, cycle: int) -> None:
         state = self.flows[flow]
@@ -632,12 +685,75 @@ class Emitter:
         return placed is None or placed == flow
 
     def _stale_candidate(self, cell: TxCell, cycle: int) -> bool:
-        """A stale cell is chosen without credit from the third cycle after the write that made it stale."""
+        """A stale offer is dropped in a drop cycle from the third cycle after the write that made it stale."""
         state = self.flows[cell.flow]
         if cell.generation == state.generation:
             return False
         since = state.stale_since.get(cell.generation)
         return since is not None and since <= cycle - STALE_CANDIDATE_DELAY
+
+    @staticmethod
+    def _heads(port: PortState) -> set:
+        heads = {id(entries[0][2]) for entries in port.wheel if entries}
+        return heads | {id(queue[0]) for queue in port.late if queue}
+
+    @staticmethod
+    def _is_head(port: PortState, cell: TxCell) -> bool:
+        if cell.queue == "wheel":
+            return port.wheel[cell.channel][0][2] is cell
+        return port.late[cell.channel][0] is cell
+
+    def _record_choice(self, port, port_index, cycle, channel, source, cell, late_before, moved) -> None:
+        self.choices.append(ChoiceRecord(
+            cycle=cycle, port=port_index, channel=channel, source=source, cell=cell,
+            wheel=sorted(entry[0] for entry in port.wheel[channel]),
+            late_before=late_before[channel], moved=moved[channel] is not None))
+
+    def _take_head(self, port: PortState, channel: int, source: str) -> TxCell:
+        if source == "wheel":
+            cell = heapq.heappop(port.wheel[channel])[2]
+        else:
+            cell = port.late[channel].popleft()
+        self._unqueue(cell)
+        return cell
+
+    def _unqueue(self, cell: TxCell) -> None:
+        cell.queue = None
+        state = self.flows[cell.flow]
+        if state.queued is cell:
+            state.queued = None
+
+    def _drop_from(self, port: PortState, cell: TxCell, cycle: int, run_cycle: int, head: bool) -> None:
+        port.last_drop = cycle
+        if head:
+            port.excluded = (cell.channel,)
+            port.excluded_in = cycle + 1
+        self._drop(cell, cycle, run_cycle)
+
+    def _purge(self, port: PortState, cell: TxCell, cycle: int, run_cycle: int) -> None:
+        """Takes a stale cell out of its queue wherever it stands; the cells behind it keep their order."""
+        channel = cell.channel
+        if cell.queue == "wheel":
+            entries = port.wheel[channel]
+            ranked = [entry[2] for entry in heapq.nsmallest(2, entries)]
+            port.wheel[channel] = [entry for entry in entries if entry[2] is not cell]
+            heapq.heapify(port.wheel[channel])
+        else:
+            ranked = list(port.late[channel])[:2]
+            port.late[channel] = deque(item for item in port.late[channel] if item is not cell)
+        self._unqueue(cell)
+        self._drop_from(port, cell, cycle, run_cycle, head=any(item is cell for item in ranked))
+
+    def _classify(self, port: PortState, port_index: int, cycle: int, purged: TxCell) -> int:
+        """The flow whose cell may be the purge candidate of this cycle."""
+        written = self.port_writes.get((port_index, cycle - 2))
+        if written is not None:
+            return written
+        if port.candidate is not None and port.candidate_in == cycle - 1 and purged is not port.candidate:
+            return port.classified
+        flow = port_index * self.flows_per_port + port.sweep
+        port.sweep = (port.sweep + 1) % self.flows_per_port
+        return flow
 
     def _choose(self, port: PortState, cell: TxCell, cycle: int, run_cycle: int, remaining: int) -> None:
         cell.chosen = cycle
@@ -681,6 +797,7 @@ class Emitter:
         state.stale_since.setdefault(state.generation, cycle)
         self.write_flow(flow, config)
         state.written_in = cycle
+        self.port_writes[(flow // self.flows_per_port, cycle)] = flow
         if self._start_pending(cycle, flow):
             return
         if self.running and not had_cell and config.enable and self.n0 is not None:
@@ -722,3 +839,4 @@ class Emitter:
         self.placements = {key: flow for key, flow in self.placements.items() if key[1] <= self.cycle}
         for state in self.flows:
             state.in_scheduler = False
+            state.queued = None

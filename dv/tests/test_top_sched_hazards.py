@@ -195,12 +195,14 @@ class StaleCellsAndEnables(HazardTest):
         board.notes.append(f"enables performed {distances} cycles after their drops")
         board.expect({1, 2} <= set(distances),
                      f"enables performed {distances} cycles after their drops, 1 and 2 wanted")
-        # a stale cell in the late queue of the channel without credit leaves three cycles after its write
+        # a stale cell in the late queue of the channel without credit leaves by the third cycle after its
+        # write, earlier when the sweep of stale cells reaches its flow first
         late = {victim for _, victim, _, _ in self.LATE}
         for flow, issued, accepted, idle in writes:
             if flow in late:
                 performed = self.model.write_cycle(accepted, flow)
-                board.expect(performed is not None and drops.get(flow) == performed + STALE_CANDIDATE_DELAY,
+                board.expect(performed is not None and drops.get(flow) is not None
+                             and performed < drops[flow] <= performed + STALE_CANDIDATE_DELAY,
                              f"flow {flow}: rewrite performed in {performed}, model drop in {drops.get(flow)}")
             elif flow in drops:
                 board.expect(idle + 1 < drops[flow], f"flow {flow}: rewrite not done before the drop in {drops[flow]}")
