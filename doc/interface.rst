@@ -457,11 +457,11 @@ empty slot for the chosen cell, nor a port out of quiesce. A drop cycle drops at
 most one cell.
 
 * A cycle ``c`` in which no channel whose credit counter is above zero has an
-  offer drops the stale offer with the smallest due cycle, the lower channel on a
+  offer, and which does not follow a choice, drops the stale offer with the smallest due cycle, the lower channel on a
   tie, among the offers made stale by a write performed in ``c - 3`` or earlier.
   When there is none, it purges the purge candidate of ``c - 1``.
-* A cycle ``c`` after a cell was chosen or dropped in place of a choice in
-  ``c - 1`` purges the purge candidate of ``c - 1``.
+* A cycle ``c`` after a cell was chosen in ``c - 1`` purges the purge candidate
+  of ``c - 1``, whatever the offers of ``c``.
 * No cell is dropped in the two cycles after a drop.
 
 A drop of a queue's head, by either rule, and a purge of a queue's second cell

@@ -572,7 +572,8 @@ class Emitter:
             # drop cycle
             if active and not committed and (port.last_drop is None or cycle - port.last_drop >= DROP_SPACING):
                 credited = any(open_offers[ch] is not None and port.credits[ch] > 0 for ch in range(NUM_CHANNELS))
-                if not credited:
+                # after a choice only a purge may take the cycle
+                if not credited and port.committed_at != cycle - 1:
                     stale = [(open_offers[ch][1].due, ch) for ch in range(NUM_CHANNELS)
                              if open_offers[ch] is not None and self._stale_candidate(open_offers[ch][1], cycle)]
                     if stale:
