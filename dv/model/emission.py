@@ -595,6 +595,7 @@ class Emitter:
                 candidate = None
                 if cell is not None and cell.queue in ("wheel", "late") and all(cell is not item for item in moved) \
                         and cell.generation != self.flows[flow].generation and cell.due <= run_cycle \
+                        and self.flows[flow].stale_since.get(cell.generation, cycle) <= cycle - 1 \
                         and (id(cell) in heads or not self._is_head(port, cell)):
                     candidate = cell
                 port.classified = flow
