@@ -471,7 +471,8 @@ it, and a cell is chosen there as if no drop had taken place.
 
 Every port sweeps its flows for stale cells. In every run cycle ``k`` it
 classifies one flow, and the flow's cell is the port's purge candidate of ``k``
-when the cell is stale, its due cycle is at most ``k``, it is in the wheel queue
+when the cell was made stale by a write performed in ``k - 1`` or earlier, its
+due cycle is at most ``k``, it is in the wheel queue
 or the late queue of its channel before the moves of ``k``, and the choice
 or drop of ``k`` neither takes it nor makes it the head of its queue. The flow
 classified in ``k`` is
