@@ -493,7 +493,6 @@ module jtg_sched
 
   // Purge of a stale cell behind the head or at a head that is not offered: the drop commits
   // from registers, so the queues and the link request take it early in the cycle.
-  logic [FlowBits-1:0] named_second_flow;
   logic purge_after;
   logic purge_without;
   logic [FlowBits-1:0] purge_cand_flow;
@@ -528,9 +527,8 @@ module jtg_sched
       .wheel_second_flow_i (wheel_second_flow),
       .late_second_valid_i (late_second_valid),
       .late_second_flow_i  (late_second_flow),
-      .sel_flow_i          (sel_flow),
-      .sel_pops_i          (sel_any != '0),
-      .named_second_i      (named_second_flow),
+      .sel_wheel_i         (sel_wheel),
+      .sel_late_i          (sel_late),
       .drop_commit_i       (drop),
       .after_choice_o      (purge_after),
       .without_choice_o    (purge_without),
@@ -732,7 +730,6 @@ module jtg_sched
       .refill_i          (refill),
       .refill_flow_i     (refill_flow),
       .refill_read_flow_o(link_read_flow[0]),
-      .named_second_o    (named_second_flow),
       .refill_next_i     (refill_next),
       .refill_due_o      (refill_due),
       .move_item_i       (move_item),

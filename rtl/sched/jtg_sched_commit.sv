@@ -51,7 +51,6 @@ module jtg_sched_commit
     input  logic         [NumChannels-1:0]               refill_i,
     input  logic         [NumChannels-1:0][FlowBits-1:0] refill_flow_i,
     output logic         [   FlowBits-1:0]               refill_read_flow_o,
-    output logic         [   FlowBits-1:0]               named_second_o,
     input  logic         [   FlowBits-1:0]               refill_next_i,
     output cycle_t                                       refill_due_o,
     // late-queue links of the moves, by holding item
@@ -128,17 +127,19 @@ module jtg_sched_commit
   assign refill_any = |refill_i;
   assign sel_any    = sel_wheel_i | sel_late_i;
 
+  logic [FlowBits-1:0] named_second;
+
   always_comb begin
-    named_second_o = '0;
+    named_second = '0;
     for (int channel = 0; channel < NumChannels; channel++) begin
       if (sel_any[channel]) begin
-        named_second_o = refill_flow_i[channel];
+        named_second = refill_flow_i[channel];
       end
     end
   end
 
   // a purge behind the head reads the purged cell's own pointer
-  assign refill_read_flow_o = (sel_any != '0) ? named_second_o : sel_flow_i;
+  assign refill_read_flow_o = (sel_any != '0) ? named_second : sel_flow_i;
 
   jtg_ram_1r1w #(
       .DEPTH(FLOWS_PER_PORT),

@@ -33,9 +33,8 @@ module jtg_sched_purge
     input  logic         [NumChannels-1:0]               late_second_valid_i,
     input  logic         [NumChannels-1:0][FlowBits-1:0] late_second_flow_i,
     // the registered selection and the drop commit of this cycle
-    input  logic         [   FlowBits-1:0]               sel_flow_i,
-    input  logic                                         sel_pops_i,
-    input  logic         [   FlowBits-1:0]               named_second_i,
+    input  logic         [NumChannels-1:0]               sel_wheel_i,
+    input  logic         [NumChannels-1:0]               sel_late_i,
     input  logic                                         drop_commit_i,
     // candidate for a purge in the next cycle, after a choice of this cycle or without one
     output logic                                         after_choice_o,
@@ -148,24 +147,27 @@ module jtg_sched_purge
   // a stale cell due by now with a cell before it, or at the head of a queue
   logic [NumChannels-1:0] wheel_head;
   logic [NumChannels-1:0] late_head;
-  logic second;
+  logic [NumChannels-1:0] wheel_second;
+  logic [NumChannels-1:0] late_second;
   logic queued;
   logic taken;
 
   always_comb begin
-    second = 1'b0;
     for (int channel = 0; channel < NumChannels; channel++) begin
       wheel_head[channel] = wheel_valid_i[channel] && wheel_flow_i[channel] == class_flow_q;
-      late_head[channel]  = late_valid_i[channel] && late_flow_i[channel] == class_flow_q;
-      if ((wheel_second_valid_i[channel] && wheel_second_flow_i[channel] == class_flow_q) ||
-          (late_second_valid_i[channel] && late_second_flow_i[channel] == class_flow_q)) begin
-        second = 1'b1;
-      end
+      late_head[channel] = late_valid_i[channel] && late_flow_i[channel] == class_flow_q;
+      wheel_second[channel] = wheel_second_valid_i[channel] &&
+          wheel_second_flow_i[channel] == class_flow_q;
+      late_second[channel] = late_second_valid_i[channel] &&
+          late_second_flow_i[channel] == class_flow_q;
     end
   end
 
-  assign queued = linked_i || second || wheel_head != '0 || late_head != '0;
-  assign taken  = sel_pops_i && (class_flow_q == sel_flow_i || class_flow_q == named_second_i);
+  // the queue that the selection pops loses the cell, or makes it its head
+  assign queued = linked_i || wheel_second != '0 || late_second != '0 || wheel_head != '0 ||
+      late_head != '0;
+  assign taken = ((sel_wheel_i & (wheel_head | wheel_second)) != '0) ||
+      ((sel_late_i & (late_head | late_second)) != '0);
 
   logic candidate;
 
