@@ -20,6 +20,8 @@ MASK32 = (1 << 32) - 1
 CYCLE_BITS = 48
 SKIP_MARGIN = 8
 NO_SKIP = bool(__import__("os").environ.get("SCHED_NO_SKIP"))
+# whether a drop in place of a choice holds off the drops of the next two cycles
+IN_PLACE_SPACING = not __import__("os").environ.get("SCHED_IN_PLACE_FREE")
 
 TABLE_FLOW, TABLE_PROFILE, TABLE_SLIP = 1, 2, 6
 CONSTANT, ON_OFF, RAMP, RANDOM, PACED = 0, 1, 2, 3, 4
@@ -120,6 +122,8 @@ class Model:
         self.written_in = {}
         self.start_at = None
         self.dropped = []
+        self.purged = []
+        self.performed_in = {}
 
     def reset_queues(self):
         self.wheel = [[] for _ in range(CHANNELS)]
@@ -131,6 +135,12 @@ class Model:
         self.port_free = -(1 << 40)
         self.accepts = collections.defaultdict(list)
         self.last_choice = None
+        self.last_drop = None
+        self.excluded = {}
+        self.moved_now = set()
+        self.drop_now = None
+        self.candidate = None
+        self.sweep = 0
 
     # a flow entry written while running, performed in cycle c
     def write_flow(self, new, c):
@@ -152,6 +162,7 @@ class Model:
         """Table writes performed in cycle c, seen by the choice of that cycle."""
         for new in self.writes.pop(c, []):
             self.performed.append((c, new.index))
+            self.performed_in[c] = new.index
             self.write_flow(new, c)
 
     def start_pending(self, index, c):
@@ -161,10 +172,12 @@ class Model:
     def end(self, c, expected):
         """Start formation or enabling after the choice of cycle c."""
         # a choice or a drop takes the formation slot, even a drop that forms nothing
-        taken = expected is not None
+        taken = expected is not None or self.drop_now is not None
         formed = None
-        if taken and (not expected[1] or self.flows[expected[0].flow].enable):
+        if expected is not None and (not expected[1] or self.flows[expected[0].flow].enable):
             formed = expected[0].flow
+        if self.drop_now is not None and self.flows[self.drop_now.flow].enable:
+            formed = self.drop_now.flow
         if self.start_at is not None and 0 <= c - self.start_at - 2 < self.flows_per_port:
             flow = self.flows[c - self.start_at - 2]
             if flow.enable:
@@ -292,19 +305,22 @@ class Model:
         self.to_form = []
         for cell in self.to_place.pop(c, []):
             self.place(cell, c, wheel=False)
-        self.moved = [None] * CHANNELS
+        self.moved_now = set()
         for channel in range(CHANNELS):
             ready = [cell for cell in self.holding[channel] if cell.due <= c + CHOICE_LEAD]
             if ready:
                 cell = min(ready, key=lambda item: (item.due, item.order))
                 self.holding[channel].remove(cell)
                 self.late[channel].append(cell)
+                self.moved_now.add(id(cell))
         self.ready = self.staged is None or self.staged[1] == c
         self.planned = self.port_free
 
     def offers(self, c):
         offers = [None] * CHANNELS
         for channel in range(CHANNELS):
+            if self.excluded.get(c) == channel:
+                continue
             best = None
             if self.wheel[channel] and self.wheel[channel][0][0] <= c + CHOICE_LEAD:
                 best = ("wheel", self.wheel[channel][0][2])
@@ -325,37 +341,91 @@ class Model:
         return (self.staged is None or self.staged[1] <= c) and c >= self.port_free - 1
 
     def choose(self, c, quiesced=False):
-        """Returns (cell, dropped) or None."""
+        """Returns (cell, dropped) for a choice or a drop in its place, else None.
+
+        A drop of a drop cycle is left in drop_now.
+        """
         if self.staged is not None and self.staged[1] == c:
             cell = self.staged[0]
             # a first beat accepted in the cycle of a write to its flow is counted before the zeroing
             self.accepts[c + 1].append([cell.flow, c - cell.due, self.written_in.get(cell.flow) == c])
             self.staged = None
-        if not self.running or quiesced or not self.ready or self.last_choice == c - 1:
+        self.drop_now = None
+        if not self.running:
             return None
         offers = self.offers(c)
-        # channels with credit come first, and only without them a stale offer is dropped
-        candidates = [offer for channel, offer in enumerate(offers) if offer is not None and self.credit[channel] > 0]
-        if not candidates:
-            candidates = [offer for offer in offers if offer is not None and self.exempt(offer[1], c)]
-        best = None
-        for offer in candidates:
-            if best is None or offer[1].due < best[1].due:
-                best = offer
-        if best is None:
-            return None
-        queue, cell = best
+        heads = self.heads()
+        credited = [offer for channel, offer in enumerate(offers) if offer is not None and self.credit[channel] > 0]
+        result = None
+        if credited and not quiesced and self.ready and self.last_choice != c - 1:
+            result = self.take(c, self.first(credited))
+        elif self.last_drop is None or self.last_drop < c - 2:
+            # a drop cycle purges after a choice, and else without a credited offer drops a stale offer or purges
+            stale = [offer for offer in offers if offer is not None and self.exempt(offer[1], c)]
+            if self.last_choice == c - 1 or (not credited and not stale):
+                if self.candidate is not None:
+                    self.drop_now = self.candidate
+                    self.remove(self.drop_now, c, purge=True)
+            elif not credited:
+                self.drop_now = self.first(stale)[1]
+                self.remove(self.drop_now, c)
+        self.classify(c, heads)
+        return result
+
+    @staticmethod
+    def first(offers):
+        """Smallest due, the lower channel on a tie."""
+        return min(offers, key=lambda offer: (offer[1].due, offer[1].channel))
+
+    def heads(self):
+        heads = set()
+        for channel in range(CHANNELS):
+            if self.wheel[channel]:
+                heads.add(id(self.wheel[channel][0][2]))
+            if self.late[channel]:
+                heads.add(id(self.late[channel][0]))
+        return heads
+
+    def position(self, cell):
+        """Queue ("wheel" or "late") and place of a cell in it, or None."""
+        late = self.late[cell.channel]
+        for place, other in enumerate(late):
+            if other is cell:
+                return "late", place
+        wheel = self.wheel[cell.channel]
+        if any(entry[2] is cell for entry in wheel):
+            return "wheel", sum(1 for entry in wheel if (entry[0], entry[1]) < (cell.due, cell.order))
+        return None
+
+    def remove(self, cell, c, purge=False):
+        """Drop of a stale cell: a queue's head, or any cell of a queue for a purge."""
+        queue, place = self.position(cell)
+        if queue == "late":
+            del self.late[cell.channel][place]
+        else:
+            wheel = self.wheel[cell.channel]
+            wheel.remove((cell.due, cell.order, cell))
+            heapq.heapify(wheel)
+        if place <= 1 and (place == 0 or purge):
+            self.excluded[c + 1] = cell.channel
+        flow = self.flows[cell.flow]
+        flow.stale = False
+        flow.stale_since = None
+        self.to_form.append((cell.flow, "drop", None))
+        self.dropped.append((c, cell.flow, cell.channel))
+        if purge:
+            self.purged.append((c, cell.flow, cell.channel, queue, place))
+        self.last_drop = c
+
+    def take(self, c, offer):
+        queue, cell = offer
         if queue == "wheel":
             heapq.heappop(self.wheel[cell.channel])
         else:
             self.late[cell.channel].popleft()
-        flow = self.flows[cell.flow]
         self.last_choice = c
-        if flow.stale:
-            flow.stale = False
-            flow.stale_since = None
-            self.to_form.append((cell.flow, "drop", None))
-            self.dropped.append((c, cell.flow, cell.channel))
+        if self.flows[cell.flow].stale:
+            self.remove_taken(cell, c)
             return cell, True
         self.credit[cell.channel] -= 1
         start = max(cell.due, c + 2, self.port_free)
@@ -364,6 +434,46 @@ class Model:
         self.to_form.append((cell.flow, "next", (start + beats(cell.length)) << FRAC_BITS))
         self.choices.append((c, cell.flow, cell.due, start))
         return cell, False
+
+    def remove_taken(self, cell, c):
+        """A stale cell chosen with credit is dropped in place of the choice."""
+        flow = self.flows[cell.flow]
+        flow.stale = False
+        flow.stale_since = None
+        self.excluded[c + 1] = cell.channel
+        self.to_form.append((cell.flow, "drop", None))
+        self.dropped.append((c, cell.flow, cell.channel))
+        if IN_PLACE_SPACING:
+            self.last_drop = c
+
+    def classify(self, k, heads):
+        """Flow classified in run cycle k and the purge candidate of k."""
+        if self.start_at is None or k < self.start_at + 2:
+            return
+        held = self.candidate
+        written = self.performed_in.get(k - 2)
+        if written is not None:
+            index = written
+        elif held is not None and not (self.purged and self.purged[-1][0] == k):
+            index = held.flow
+        else:
+            index = self.sweep
+            self.sweep = (self.sweep + 1) % self.flows_per_port
+        self.candidate = None
+        if not self.flows[index].stale:
+            return
+        for channel in range(CHANNELS):
+            cells = [entry[2] for entry in self.wheel[channel]] + list(self.late[channel])
+            for cell in cells:
+                if cell.flow != index:
+                    continue
+                if cell.due > k or id(cell) in self.moved_now:
+                    return
+                # a cell that the choice or drop of k makes a head waits for the next classification
+                if id(cell) not in heads and id(cell) in self.heads():
+                    return
+                self.candidate = cell
+                return
 
     def count_slip(self, flow, slip):
         record = self.slips[flow]
@@ -385,9 +495,18 @@ class Model:
         later = self.credit_set.get(c + 1, {})
         return [later.get(channel, self.credit[channel] + returned[channel]) > 0 for channel in range(CHANNELS)]
 
+    def skipped(self, first, last):
+        """Classifications of the cycles first to last, which neither choose nor drop."""
+        for k in range(first, last + 1):
+            self.moved_now = set()
+            self.classify(k, set())
+
     def next_event(self, c):
         """Earliest cycle after c in which the model may act, for skipping idle stretches."""
         if self.start_at is not None and c < self.start_at + 2 + self.flows_per_port:
+            return c + 1
+        # a stale cell can be dropped or purged in any cycle
+        if self.candidate is not None or any(flow.stale for flow in self.flows):
             return c + 1
         times = [c + 1 + (1 << 40)]
         for channel in range(CHANNELS):
@@ -395,7 +514,7 @@ class Model:
                 times.append(self.wheel[channel][0][0] - CHOICE_LEAD)
             for cell in self.holding[channel]:
                 times.append(cell.due - CHOICE_LEAD)
-            if self.late[channel] and (self.credit[channel] > 0 or self.flows[self.late[channel][0].flow].stale):
+            if self.late[channel] and self.credit[channel] > 0:
                 return c + 1
         if self.to_form or self.to_place or self.accepts or self.writes or self.requests or self.enables:
             return c + 1
@@ -562,10 +681,14 @@ class Bench:
         expected = model.choose(c, quiesced)
         model.end(c, expected)
         self.compare(c, expected)
+        if model.drop_now is not None:
+            self.drops_expected.append(c)
         for check in self.checks.pop(c, []):
             check(c)
-        if self.drops_expected and self.drops_expected[0] == c - 1:
-            assert dut.dropped_o.value == 1, f"cycle {c}: drop expected"
+        # the drop flag is registered, so it shows the drops of the cycle before
+        dropped = bool(self.drops_expected) and self.drops_expected[0] == c - 1
+        assert dut.dropped_o.value == int(dropped), f"cycle {c - 1}: drop flag {dut.dropped_o.value}, expected {int(dropped)}"
+        if dropped:
             self.drops_expected.pop(0)
         self.cycle += 1
         return expected
@@ -593,6 +716,7 @@ class Bench:
             assert not transfer, (f"cycle {c}: unexpected choice flow "
                                   f"{dut.desc_flow_o.value.to_unsigned()} due "
                                   f"{signed48(dut.desc_due_o.value.to_unsigned())}")
+            assert not dut.consume_valid_o.value, f"cycle {c}: consume without a choice"
             return
         cell = expected[0]
         assert transfer, (f"cycle {c}: expected flow {cell.flow} due {cell.due} "
@@ -718,11 +842,14 @@ class Bench:
             return
         await FallingEdge(dut.clk_i)
         transfers = dut.transfers_o.value.to_unsigned()
+        drops = dut.drops_o.value.to_unsigned()
         dut.accept_valid_i.value = 0
         dut.table_valid_i.value = 0
         dut.apply_i.value = 0
         await ClockCycles(dut.clk_i, target - self.cycle)
         assert dut.transfers_o.value.to_unsigned() == transfers, f"choice while idle before {target}"
+        assert dut.drops_o.value.to_unsigned() == drops, f"drop while idle before {target}"
+        self.model.skipped(self.cycle, target - 1)
         self.cycle = target
 
     async def check_slips(self, flows):

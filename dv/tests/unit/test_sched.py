@@ -247,6 +247,11 @@ async def test_reconfigure(dut):
     assert bench.drops_expected == [] and bench.model.flows[30].linked
     drops = dut.drops_o.value.to_unsigned()
     assert drops == 7, drops
+    # the queue keeps its head, so every rewritten cell behind it leaves by a purge soon after its write
+    performed = dict((flow, c) for c, flow in bench.model.performed)
+    purged = {index: c for c, index, _, _, _ in bench.model.purged}
+    assert sorted(purged) == [0, 1, 2, 3, 5, 6], bench.model.purged
+    assert all(c - performed[index] <= 8 for index, c in purged.items()), (performed, purged)
     dut._log.info("checked %d choices", bench.checked)
     await bench.stop()
     await bench.check_slips([0, 1, 2, 3, 6, 7, 16, 30, 31])
@@ -602,17 +607,20 @@ async def test_stale_without_credit(dut):
 
 @cocotb.test()
 async def test_stale_drop_order(dut):
-    """Drops without credit compete with offers by due and channel once a quiesce ends.
+    """Stale offers without credit wait for a cycle without a credited offer, and drop by due and channel.
 
-    Flows 10 to 13 are due in 300, 300, 300 and 302 on channels 3, 2, 0 and 1, and channels 2 and
-    3 have no credit. Flows 10 and 11 are rewritten during a quiesce that lasts from 280 to 419.
-    From 420 the channels with credit go first, flow 12 (due 300, channel 0) and then flow 13
-    (due 302). In 424 no channel with credit offers, so flow 11's cell (channel 2) is dropped
-    ahead of flow 10's (channel 3, same due). Each replacement has credit on its new channel and
-    is chosen before the next drop.
+    Flows 10, 11, 12, 13 and 14 are due in 300, 300, 300, 302 and 310 on channels 3, 2, 0, 1 and 3,
+    and channels 2 and 3 have no credit. Flows 10, 11 and 14 are rewritten during a quiesce that
+    lasts from 280 to 419, while the credited cells of flows 12 and 13 offer, so nothing is dropped
+    before it ends. Flow 12 is chosen in 420, and in 421 flow 14's cell, second behind flow 10's and
+    the purge candidate since its write, is purged. Flow 13 is chosen in 422, in the cycle after the
+    purge, and flow 14's replacement in 424. In 426 no channel with credit offers, so flow 11's cell
+    (channel 2) is dropped ahead of flow 10's (channel 3, same due), which follows in 430, the
+    first drop cycle without a credited offer two cycles after. Each replacement is chosen on its
+    new channel two cycles after its drop.
     """
     bench = await setup(dut, {0: Profile(CONSTANT, 64, 1000 * ONE)})
-    for flow, channel, offset in ((10, 3, 300), (11, 2, 300), (12, 0, 300), (13, 1, 302)):
+    for flow, channel, offset in ((10, 3, 300), (11, 2, 300), (12, 0, 300), (13, 1, 302), (14, 3, 310)):
         await bench.set_flow(Flow(flow, channel=channel, offset=offset))
     credit = full_credit()
     credit[2] = 0
@@ -620,12 +628,14 @@ async def test_stale_drop_order(dut):
     await bench.start(credit)
     bench.actions[350].append(bench.write_live(Flow(10, channel=4, offset=300, seq=10)))
     bench.actions[360].append(bench.write_live(Flow(11, channel=6, offset=300, seq=20)))
+    bench.actions[370].append(bench.write_live(Flow(14, channel=5, offset=310, seq=30)))
     await bench.run(800, quiesce=lambda c: 280 <= c < 420)
-    assert bench.model.performed == [(351, 10), (361, 11)], bench.model.performed
-    assert bench.model.dropped == [(424, 11, 2), (428, 10, 3)], bench.model.dropped
+    assert bench.model.performed == [(351, 10), (361, 11), (371, 14)], bench.model.performed
+    assert bench.model.dropped == [(421, 14, 3), (426, 11, 2), (430, 10, 3)], bench.model.dropped
+    assert [(c, index, place) for c, index, _, _, place in bench.model.purged] == [(421, 14, 1)]
     first = [(c, index, due) for c, index, due, _ in bench.model.choices if c < 440]
-    assert first == [(420, 12, 300), (422, 13, 302), (426, 11, 300), (430, 10, 300)], first
-    assert bench.drops_expected == [] and dut.drops_o.value.to_unsigned() == 2
+    assert first == [(420, 12, 300), (422, 13, 302), (424, 14, 310), (428, 11, 300), (432, 10, 300)], first
+    assert bench.drops_expected == [] and dut.drops_o.value.to_unsigned() == 3
     dut._log.info("checked %d choices", bench.checked)
 
 
@@ -635,12 +645,13 @@ async def test_stale_late_without_credit(dut):
 
     Channel 1 has one credit, which flow 20 spends in 98, so its successor due 106 waits in the
     late queue. Flow 22, due 110, heads channel 1's wheel queue and is rewritten first (performed
-    in 201). It is not its channel's offer while flow 20's earlier cell waits, so it stays until
-    flow 20 is rewritten too (performed in 301). Flow 24's cell due 306 has credit and goes first
-    in 304, so flow 20's cell is dropped in 306. Its replacement and the cells after it, due from
-    106 on with credit on channel 5, then keep every commit until the flow has caught up, and
-    flow 22's cell is dropped only in 516. Flow 24 spends channel 4's one credit in 148 and is rewritten in 149, while its
-    successor is formed, so that successor is placed stale and dropped from the late queue in 154.
+    in 202). It is not its channel's offer while flow 20's earlier cell waits, but it is the purge
+    candidate of 204 and is purged in 205, and its replacement on channel 6 is chosen in 207. Flow
+    20 is rewritten in 301, and its late head is the candidate of 303. Flow 24's cell due 306 is
+    chosen in 304, so the purge follows in 305. Its replacement and the cells after it, due from
+    106 on with credit on channel 5, then keep every choice until the flow has caught up. Flow 24
+    spends channel 4's one credit in 148 and is rewritten in 149, while its successor is formed,
+    so that successor is placed stale and dropped from the late queue in 154.
     """
     bench = await setup(dut, {0: Profile(CONSTANT, 64, 6 * ONE), 1: Profile(CONSTANT, 64, 1000 * ONE)})
     await bench.set_flow(Flow(20, channel=1, offset=100))
@@ -651,13 +662,15 @@ async def test_stale_late_without_credit(dut):
     credit[4] = 1
     await bench.start(credit)
     bench.actions[148].append(bench.write_live(Flow(24, channel=3, offset=150, seq=30)))
-    bench.actions[200].append(bench.write_live(Flow(22, channel=6, profile=1, offset=110, seq=50)))
+    bench.actions[201].append(bench.write_live(Flow(22, channel=6, profile=1, offset=110, seq=50)))
     bench.actions[300].append(bench.write_live(Flow(20, channel=5, offset=100, seq=70)))
     await bench.run(700)
-    assert bench.model.performed == [(149, 24), (201, 22), (301, 20)], bench.model.performed
-    assert bench.model.dropped == [(154, 24, 4), (306, 20, 1), (516, 22, 1)], bench.model.dropped
+    assert bench.model.performed == [(149, 24), (202, 22), (301, 20)], bench.model.performed
+    assert bench.model.dropped == [(154, 24, 4), (205, 22, 1), (305, 20, 1)], bench.model.dropped
+    purged = [(c, index, queue, place) for c, index, _, queue, place in bench.model.purged]
+    assert purged == [(205, 22, "wheel", 0), (305, 20, "late", 0)], purged
     assert bench.drops_expected == [] and dut.drops_o.value.to_unsigned() == 3
-    for flow, dropped in ((20, 306), (22, 516), (24, 154)):
+    for flow, dropped in ((20, 305), (22, 205), (24, 154)):
         assert any(c > dropped and index == flow for c, index, _, _ in bench.model.choices), flow
     dut._log.info("checked %d choices", bench.checked)
 
@@ -704,6 +717,9 @@ async def test_stop_waits_for_port(dut):
     await bench.start(full_credit())
     await bench.run(300)
     assert any(c > 0 and index == 1 for c, index, _, _ in bench.model.choices[-20:])
+
+
+@cocotb.test()
 async def test_flow_read_meets_write_back(dut):
     """Flow table reads during a run return the entry, also when performed with a write-back of their flow.
 
@@ -832,13 +848,14 @@ async def test_stale_rewritten_at_drop(dut):
 
 @cocotb.test()
 async def test_stale_drops_yield(dut):
-    """Stale cells without credit are dropped only in cycles in which no channel with credit offers.
+    """Stale cells without credit are purged beside a flow with credit, and no purge delays its choices.
 
     Flow 40 runs at line rate on channel 5 from cycle 150, while the cells of flows 0 to 15, due
-    100 to 115, wait on channel 3 without credit and are moved to channel 4 one by one. None of
-    them is dropped while flow 40 runs, and every cell of flow 40 leaves at its due. Flow 40 is
-    disabled from 401 on, and then the sixteen stale cells are dropped and their flows run on
-    channel 4.
+    100 to 115, wait on channel 3 without credit and are moved to channel 4 one by one. Each stale
+    cell, the head of the queue as well, is purged within four cycles of its write, in the cycle
+    after a choice of flow 40. The port then chooses a cell every two cycles until flow 40 is
+    disabled in 401. Every replacement is overdue and goes ahead of flow 40, whose cells therefore
+    leave two cycles late for each replacement chosen before them.
     """
     bench = await setup(dut, {0: Profile(CONSTANT, 64, 2 * ONE), 1: Profile(CONSTANT, 64, 1000 * ONE)})
     await bench.set_flow(Flow(40, channel=5, offset=150))
@@ -854,14 +871,21 @@ async def test_stale_drops_yield(dut):
     await bench.run(800)
     performed = dict((flow, c) for c, flow in bench.model.performed)
     assert performed[40] == 401, bench.model.performed
-    sent = [(due, start) for _, index, due, start in bench.model.choices if index == 40]
-    assert len(sent) > 120 and all(start == due for due, start in sent), sent[:4]
-    dropped = [(c, index) for c, index, _ in bench.model.dropped if index != 40]
-    assert sorted(index for _, index in dropped) == list(range(16)), dropped
-    assert all(c > 401 for c, _ in dropped), dropped
+    sent = [(c, due, start) for c, index, due, start in bench.model.choices if index == 40]
+    replaced = [c for c, index, _, _ in bench.model.choices if index < 16]
+    assert len(sent) > 100 and all(start - due == 2 * sum(1 for other in replaced if other < c)
+                                   for c, due, start in sent), sent[:4]
+    purged = {index: c for c, index, _, _, _ in bench.model.purged}
+    assert sorted(purged) == list(range(16)), bench.model.purged
+    assert all(c - performed[index] <= 4 for index, c in purged.items()), (performed, purged)
+    choices = [c for c, _, _, _ in bench.model.choices if c <= 400]
+    assert all(b - a == 2 for a, b in zip(choices, choices[1:])) and choices[0] == 148, choices
     for index in range(16):
-        assert any(flow == index for _, flow, _, _ in bench.model.choices), index
+        assert any(flow == index and c < 401 for c, flow, _, _ in bench.model.choices), index
     assert bench.drops_expected == [] and dut.drops_o.value.to_unsigned() == 17
+
+
+@cocotb.test()
 async def test_ramp_applies_between_cells(dut):
     """Ramps whose STEP and B change through one or several applies between two of their cells.
 
@@ -901,4 +925,66 @@ async def test_ramp_applies_between_cells(dut):
     for index in range(8):
         chosen = [due for _, flow, due, _ in bench.model.choices if flow == index]
         assert len(chosen) >= 30, (index, len(chosen))
+    dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_purge_behind_head(dut):
+    """Stale cells behind a starved head are purged three cycles after their writes, and a
+    credited cell is chosen in the cycle after a purge.
+
+    Flows 5, 6 and 7 wait on channel 2 without credit, due 100, 101 and 102. Flow 7, the third
+    cell, is rewritten in 200, classified in 202 and purged in 203, a cycle without a credited
+    offer. Flow 6, the second, is rewritten in 300 and purged in 303, which excludes channel 2 in
+    304. Flow 8, due 306 on channel 0 with credit, is chosen in 304 all the same and leaves at its
+    due. Flow 5 keeps its place at the head.
+    """
+    bench = await setup(dut, {0: Profile(CONSTANT, 64, 1000 * ONE)})
+    for index, offset in ((5, 100), (6, 101), (7, 102)):
+        await bench.set_flow(Flow(index, channel=2, offset=offset))
+    await bench.set_flow(Flow(8, channel=0, offset=306))
+    credit = full_credit()
+    credit[2] = 0
+    await bench.start(credit)
+    bench.actions[199].append(bench.write_live(Flow(7, channel=4, offset=102, seq=70)))
+    bench.actions[299].append(bench.write_live(Flow(6, channel=5, offset=101, seq=60)))
+    await bench.run(400)
+    assert bench.model.performed == [(200, 7), (300, 6)], bench.model.performed
+    purged = [(c, index, queue, place) for c, index, _, queue, place in bench.model.purged]
+    assert purged == [(203, 7, "wheel", 2), (303, 6, "wheel", 1)], purged
+    assert bench.model.dropped == [(203, 7, 2), (303, 6, 2)], bench.model.dropped
+    chosen = [(c, index, due, start) for c, index, due, start in bench.model.choices]
+    assert chosen == [(205, 7, 102, 207), (304, 8, 306, 306), (306, 6, 101, 308)], chosen
+    assert bench.drops_expected == [] and dut.drops_o.value.to_unsigned() == 2
+    dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_sweep_finds_stale(dut):
+    """The sweep classifies a stale cell before its write does, in the cycle after and in the
+    cycle of the write.
+
+    Flows 20 and 10 wait on channels 3 and 2 without credit, due 100. With F flows a port, the
+    sweep gives flow (k + 14) mod F in run cycle k until the first write's own classification,
+    and flow (k + 13) mod F after it. Flow 20 is rewritten in w1, the cycle before the sweep gives
+    it, so it is the candidate of w1 + 1 and purged in w1 + 2. Flow 10 is rewritten in w2, the
+    cycle in which the sweep gives it, and its cell is stale from that cycle, so it is purged in
+    w2 + 1.
+    """
+    bench = await setup(dut, {0: Profile(CONSTANT, 64, 1000 * ONE)})
+    flows = bench.flows_per_port
+    await bench.set_flow(Flow(20, channel=3, offset=100))
+    await bench.set_flow(Flow(10, channel=2, offset=100))
+    credit = full_credit()
+    credit[2] = 0
+    credit[3] = 0
+    await bench.start(credit)
+    first = next(w for w in range(200, 200 + flows) if (w + 15) % flows == 20)
+    second = next(w for w in range(first + 20, first + 20 + flows) if (w + 13) % flows == 10)
+    bench.actions[first - 1].append(bench.write_live(Flow(20, channel=5, offset=100, seq=20)))
+    bench.actions[second - 1].append(bench.write_live(Flow(10, channel=6, offset=100, seq=10)))
+    await bench.run(second + 100)
+    assert bench.model.performed == [(first, 20), (second, 10)], bench.model.performed
+    assert bench.model.dropped == [(first + 2, 20, 3), (second + 1, 10, 2)], bench.model.dropped
+    assert bench.drops_expected == [] and dut.drops_o.value.to_unsigned() == 2
     dut._log.info("checked %d choices", bench.checked)
