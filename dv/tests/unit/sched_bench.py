@@ -460,7 +460,8 @@ class Model:
             index = self.sweep
             self.sweep = (self.sweep + 1) % self.flows_per_port
         self.candidate = None
-        if not self.flows[index].stale:
+        # a write counts from the cycle after it is performed
+        if not self.flows[index].stale or self.flows[index].stale_since > k - 1:
             return
         for channel in range(CHANNELS):
             cells = [entry[2] for entry in self.wheel[channel]] + list(self.late[channel])
