@@ -968,8 +968,8 @@ async def test_sweep_finds_stale(dut):
     sweep gives flow (k + 14) mod F in run cycle k until the first write's own classification,
     and flow (k + 13) mod F after it. Flow 20 is rewritten in w1, the cycle before the sweep gives
     it, so it is the candidate of w1 + 1 and purged in w1 + 2. Flow 10 is rewritten in w2, the
-    cycle in which the sweep gives it, and its cell is stale from that cycle, so it is purged in
-    w2 + 1.
+    cycle in which the sweep gives it, but a write counts for the candidate only from the cycle
+    after, so flow 10 waits for its write's own classification in w2 + 2 and is purged in w2 + 3.
     """
     bench = await setup(dut, {0: Profile(CONSTANT, 64, 1000 * ONE)})
     flows = bench.flows_per_port
@@ -985,6 +985,6 @@ async def test_sweep_finds_stale(dut):
     bench.actions[second - 1].append(bench.write_live(Flow(10, channel=6, offset=100, seq=10)))
     await bench.run(second + 100)
     assert bench.model.performed == [(first, 20), (second, 10)], bench.model.performed
-    assert bench.model.dropped == [(first + 2, 20, 3), (second + 1, 10, 2)], bench.model.dropped
+    assert bench.model.dropped == [(first + 2, 20, 3), (second + 3, 10, 2)], bench.model.dropped
     assert bench.drops_expected == [] and dut.drops_o.value.to_unsigned() == 2
     dut._log.info("checked %d choices", bench.checked)
