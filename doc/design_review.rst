@@ -748,3 +748,84 @@ specification now do.
        against the walk's write (``place_chain_q``), and an assertion checks
        that a migration write never takes a slot whose list is live.
      - ``test_direct_appends_behind_walk`` (unit ``test_sched``)
+
+Drop cycles and purges
+----------------------
+
+Drops that do not block the next choice and the purge of stale cells behind the
+head of a queue were written into the design manual and the specification and
+reviewed from those descriptions alone before their RTL. Rows D1 to D7 are the
+faults the review showed. The fix is what the design and the specification now
+do.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - A purge of a queue's second left the head's link flag naming the purged
+       cell, so a later search for that flow found two predecessors, or a
+       false one, and a flow could end with two cells.
+     - high
+     - A purge of a second writes the head's pointer with the purged cell's
+       pointer, and clears the head's flag when the second was the tail.
+     - ``test_link_flags_and_search`` (unit ``test_sched_links``),
+       ``OneLiveLink`` and ``PurgeFound`` assertions, ``ListNextOnce`` and
+       ``ListPurgeKeepsOrder`` (``make formal``, ``jtg_sched_list``)
+   * - D2
+     - A stale head that is not its channel's offer (a late head behind an
+       earlier wheel head, or the reverse) was never a drop bit nor a purge
+       candidate, so it waited for the channel's credit.
+     - high
+     - A stale cell at any position of its queue, the head included, is a
+       purge candidate, and a candidate at a head is purged by popping it.
+     - ``test_stale_drops_yield`` (unit ``test_sched``),
+       ``MovedInLateQueue`` (``test_top_stale_drops``)
+   * - D3
+     - The exclusion of a dropped head's channel delays by one cycle a cell of
+       that channel whose credit returns in time to be chosen in the next cycle.
+     - medium
+     - None in this change. Showing the channel's next cell would need a
+       second popped-head row in the order stage. The specification states the
+       exception to zero slip, and the known issues list it.
+     - ``HeadDropBeforeACreditReturn`` (``test_top_stale_drops``), listed as a
+       known failure
+   * - D4
+     - Drops in every cycle between back-to-back choices left the formation
+       slot and the flow RAM's read port no free cycle, so an enable or a table
+       read could wait hundreds of cycles.
+     - high
+     - No cell is dropped in the two cycles after a drop, so every four
+       cycles hold one without a commit.
+     - ``ListDropsApart`` (``make formal``, ``jtg_sched_list``),
+       ``EnableSoon`` assertion, ``test_stale_drops_yield`` (unit
+       ``test_sched``)
+   * - D5
+     - A cell moved into a late queue in ``k`` was a candidate of ``k`` by the
+       specification but not visible to the classification of ``k``.
+     - medium
+     - The specification takes the queues before the moves of ``k``.
+     - ``test_top_stale_drops``, ``test_top_sched_hazards`` against the model
+   * - D6
+     - The sweep counter stepped after its classification, which repeats a
+       flow after a write, and the run cycle of flow 0 was not stated.
+     - medium
+     - The counter steps at the end of the read cycle whose read the next
+       classification takes, and the specification gives the run cycle that
+       classifies flow 0.
+     - ``test_sweep_finds_stale`` (unit ``test_sched``)
+   * - D7
+     - The descriptions disagreed on the mask after a purge of a two-cell
+       queue's second, on the commit of a drop in place of a choice and on
+       quiesce, and left the link flags and the purge state out of reset and
+       the clear.
+     - low
+     - The design manual now masks the channel after every purge of a second,
+       names choice and drop selections, lets drops go on during a quiesce,
+       and lists the reset and clear of the new state.
+     - ``test_purge_behind_head`` (unit ``test_sched``), ``test_top_reset``
