@@ -1788,9 +1788,9 @@ flags are registered from the next run state. The order stage's successor compar
 behind the delta read of the selection's flow and its forward from F2, and the
 formation's successor due behind the same read. The read is split over four
 copies of the selection's flow, and the compares take every term but the
-delta from registers. In ``make synth`` on 85b93bf the worst path of the whole
-design (+8.4 ps by the timing report) runs from a holding entry's one-hot
-channel through the search to the selection's due. The winner of the search
+delta from registers. In ``make synth`` on ac3a492 the worst path of the whole
+design (+3.2 ps by the timing report) runs from the formation's one-hot channel
+in F2 through the search to the selection's due. The winner of the search
 still drives about 50 loads of the record mux.
 Synthesis maps every add and subtraction to a ripple chain, so the wide sums of
 the formation and the due compares are prefix networks written out in the RTL.

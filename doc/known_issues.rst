@@ -20,20 +20,20 @@ Timing and area
 
    * - Issue
      - Reason or figure
-   * - The whole design meets 384 MHz with a margin of 8.4 ps
-     - ``make synth`` on the RTL of 85b93bf (3,474,395 cells) meets the clock
-       by the timing report with 8.4 ps to spare and by the estimate with
-       41.7 ps. The worst path runs from a holding entry's one-hot channel
-       (``u_hold.channel_hot_q``) through the select stage's search to the
-       registered selection's due (``u_select.sel_due_o``), 32 levels, in
-       port 3. Those runs build the buffer trees of nets to 16 or more data
+   * - The whole design meets 384 MHz with a margin of 3.2 ps
+     - ``make synth`` on the RTL of ac3a492 (3,685,467 cells) meets the clock
+       by the timing report with 3.2 ps to spare and by the estimate with
+       55.0 ps. The worst path runs from the formation's one-hot channel in F2
+       (``u_form.f2_channel_hot_q``) through the select stage's search to the
+       registered selection's due (``u_select.sel_due_o``), 44 levels, in
+       port 2. Those runs build the buffer trees of nets to 16 or more data
        pins in synthesis and aim at paths 5 % shorter than the period (tools
        README, Settings), because the timing report adds no buffer to a net
        that synthesis leaves to layout. Synthesis draws its cells anew on any
        change of the text, and the same RTL differs by some 100 ps from port
        to port, so a small change can make this path miss again. One port's
-       scheduler alone meets by 106.4 ps (``make synth-unit UNIT=jtg_sched``
-       on 85b93bf). The whole design was not synthesized on 85b93bf with the
+       scheduler alone meets by 69.7 ps (``make synth-unit UNIT=jtg_sched``
+       on ac3a492). The whole design was not synthesized on ac3a492 with the
        default settings of synthesis. The select stage's winner drives about
        50 loads of its record mux, and a register copy of it is not built.
    * - Scheduler next pointers are flip-flops
@@ -153,6 +153,13 @@ Verification
 
    * - Issue
      - Reason
+   * - The list proof does not reach a purge behind a head
+     - The scheduler's list proof (``make formal``, ``jtg_sched_list``) is
+       bounded to 26 cycles, and no purge of a cell behind a queue's head
+       falls within that bound, so its purge properties (``ListPurgeKeepsOrder``
+       and the purge case of ``ListTakenWhereHeld``) hold there only because
+       no purge happens. They run as assertions in every simulation, where the
+       unit and top-level tests purge cells at every position.
    * - Only one full-default test runs every window size
      - ``test_top_rx_misdelivery`` runs eight ports and 512 flows with ``WINDOW``
        32, 64 and 128. ``test_top_rx_snapshot`` runs the default configuration

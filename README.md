@@ -15,24 +15,24 @@ software is [sw/jtg_regs.h](sw/jtg_regs.h).
 ## Status
 
 Release 1.0 is the RTL of revision 730ccdc. The RTL to be released next is
-that of revision 85b93bf. On 85b93bf the whole design meets the 384 MHz clock
-at the ASAP7 slow corner by the timing report with 8.4 ps to spare and by the
-synthesis estimate with 41.7 ps (`make synth`), every unit of the layout list
+that of revision ac3a492. On ac3a492 the whole design meets the 384 MHz clock
+at the ASAP7 slow corner by the timing report with 3.2 ps to spare and by the
+synthesis estimate with 55.0 ps (`make synth`), every unit of the layout list
 routes with no DRC violation, meets setup, hold, recovery and removal at both
 corners and is proved equal to its RTL (`make pnr`, `make pnr-equiv`; the
-units whose logic is the same as in ca53fbd were laid out there), and the
-synthesis netlist of the smallest configuration passes a top-level test from
-X (`make netlist-test`). The margin of the whole design is small, and the runs
-that synthesis times alone build the buffer trees of wide nets and aim 5 %
-under the period (see Synthesis and the known issues).
+units whose logic is the same as in 85b93bf or ca53fbd were laid out there),
+and the synthesis netlist of the smallest configuration passes a top-level
+test from X (`make netlist-test`). The margin of the whole design is small,
+and the runs that synthesis times alone build the buffer trees of wide nets
+and aim 5 % under the period (see Synthesis and the known issues).
 
 The CI steps (`make lint`, `make test`, `make elab`, `make formal`, `make
-coverage` and `make mutants`) ran on 7deecd4, which has the RTL of 85b93bf
+coverage` and `make mutants`) ran on CIREV, which has the RTL of ac3a492
 (see Running). Every unit and feature of the requirements is built and runs at
-the top level, and no data corruption is known. Two faults of the emission
-rule for flows rewritten during a run are known, and the cases of
-`test_top_stale_drops` that show them are listed as known failures (see the
-known issues).
+the top level, and no data corruption is known. A stale cell dropped just
+before a cell with credit can still delay that cell by one cycle in two cases
+of the emission rule, and the case of `test_top_stale_drops` that shows one of
+them is listed as a known failure (see the known issues).
 
 ## Block diagram
 
@@ -82,7 +82,7 @@ known issues).
 | Receive verifier: framing by `tlast` with any idle cycles between beats, header, CRC, bit errors, latency with epoch correction | `test_builder_verifier`, `test_top_classes`, `test_top_rx_classes`, `test_top_rx_corners` |
 | Sequence checker: window of 32, 64 or 128, merge in order of last beats with the misdelivery slow path | `test_checker`, `test_top_rx_corners`, `test_top_rx_misdelivery`, `test_top_rx_beyond_limit` |
 | Statistics: per-flow counters, latency histogram, port counters, snapshot at a programmed time | `test_stats`, `test_top_snapshot`, `test_top_rx_snapshot`, `test_top_clear_snapshot`, `test_top_rx_corners` |
-| Register file and indirect tables, transmit flow writes during a run, stale cells dropped without credit | `test_control`, `test_sched`, `test_top_registers`, `test_top_register_pairs`, `test_top_table_paths`, `test_top_cov_flow_write`, `test_top_sched_hazards`, `test_top_stale_drops` (known failures) |
+| Register file and indirect tables, transmit flow writes during a run, stale cells dropped without credit and purged from anywhere in their queue | `test_control`, `test_sched`, `test_sched_links`, `test_top_registers`, `test_top_register_pairs`, `test_top_table_paths`, `test_top_cov_flow_write`, `test_top_sched_hazards`, `test_top_stale_drops` (one known failure) |
 | Sticky errors, error mask and `irq_o` | `test_control`, `test_top_errors`, `test_top_rx_late_merge` |
 | Reset in mid-traffic and during the initialization sweep, first cycle of every port after reset and after the sweep | `test_top_reset` |
 
@@ -182,10 +182,12 @@ queue and the holding set repair hold a second time after the clock tree
 
 Every row below is measured by `make pnr PNR_UNIT=unit` and `make pnr-equiv
 PNR_UNIT=unit`, with the constraints that time the recovery and removal of
-each unit's asynchronous clears. The rows of the wheel, the slip unit, the
-formation, the formation arrays, the order stage, the select stage and the run
-unit come from the RTL of 85b93bf, the others from that of ca53fbd, whose
-logic of those units is the same. Every unit meets every check at both
+each unit's asynchronous clears. The rows of the wheel, the next pointers, the
+queues, the select stage, the commit stage and the purge unit come from the RTL
+of ac3a492, those of the slip unit, the formation, the formation arrays, the
+order stage and the run unit from that of 85b93bf, and the others from that of
+ca53fbd, whose logic of those units is the same. The flow table unit of
+ac3a492 differs from that of ca53fbd in an assertion only. Every unit meets every check at both
 corners and its routed netlist is proved equal to its RTL. Cells exclude fill
 and tap cells, and are counted after layout, with the clock tree and the
 repair buffers. Clears counts the registers that `rst_ni` clears or sets
@@ -202,18 +204,19 @@ asynchronously.
 | `jtg_credit` | 7,355 | 682 | 886 | 713.6 | 45.8 | 1,547.6 | 106.8 | 892.4 | 12.4 | 1,697.2 | 110.0 | 0 | 0 | proved |
 | `jtg_timebase` | 6,009 | 1,282 | 878 | 666.1 | 56.7 | 1,589.1 | 64.8 | 1,292.0 | 13.4 | 1,711.3 | 89.9 | 0 | 0 | proved |
 | `jtg_sched_run` | 2,969 | 129 | 293 | 674.9 | 38.0 | 1,733.4 | 83.7 | 859.9 | 17.2 | 1,782.9 | 105.3 | 0 | 0 | proved |
-| `jtg_sched_commit` | 26,843 | 13 | 3,895 | 549.3 | 37.7 | 1,863.6 | 46.4 | 805.8 | 17.6 | 1,862.8 | 69.6 | 0 | 0 | proved |
+| `jtg_sched_commit` | 26,937 | 13 | 3,899 | 461.3 | 37.4 | 1,849.7 | 52.5 | 768.4 | 18.7 | 1,858.1 | 71.6 | 0 | 0 | proved |
 | `jtg_sched_form` | 29,125 | 660 | 5,605 | 205.6 | 45.6 | 1,516.2 | 76.6 | 641.4 | 18.5 | 1,691.8 | 89.1 | 0 | 0 | proved |
 | `jtg_sched_table` | 6,658 | 268 | 757 | 126.1 | 66.8 | 1,747.2 | 71.8 | 615.9 | 13.5 | 1,790.2 | 95.5 | 0 | 0 | proved |
 | `jtg_sched_profile` | 10,760 | 132 | 2,899 | 434.2 | 26.9 | 1,813.9 | 50.6 | 735.6 | 17.3 | 1,825.5 | 84.9 | 0 | 0 | proved |
 | `jtg_sched_slip` | 2,820 | 5 | 789 | 1,360.9 | 76.0 | 1,859.6 | 70.8 | 1,482.5 | 14.3 | 1,845.1 | 92.1 | 0 | 0 | proved |
-| `jtg_sched_queue` | 2,234 | 240 | 275 | 833.9 | 69.4 | 1,748.5 | 66.0 | 942.0 | 17.8 | 1,789.9 | 96.3 | 0 | 0 | proved |
-| `jtg_sched_links` | 8,575 | 19 | 1,076 | 512.7 | 42.2 | 1,681.4 | 51.8 | 792.3 | 46.3 | 1,770.4 | 78.6 | 0 | 0 | proved |
+| `jtg_sched_queue` | 2,396 | 240 | 290 | 677.6 | 76.3 | 1,640.0 | 67.2 | 866.5 | 17.0 | 1,742.5 | 95.2 | 0 | 0 | proved |
+| `jtg_sched_links` | 10,425 | 87 | 1,352 | 455.0 | 42.7 | 1,608.4 | 75.4 | 765.7 | 45.6 | 1,733.6 | 88.6 | 0 | 0 | proved |
 | `jtg_sched_order` | 78,417 | 198 | 8,268 | 573.3 | 58.9 | 1,667.2 | 71.1 | 1,236.1 | 44.2 | 1,777.8 | 76.8 | 0 | 0 | proved |
-| `jtg_sched_select` | 12,581 | 9 | 1,496 | 224.9 | 63.3 | 1,843.5 | 73.1 | 642.1 | 16.4 | 1,845.2 | 90.8 | 0 | 0 | proved |
+| `jtg_sched_select` | 12,721 | 9 | 1,514 | 133.0 | 45.3 | 1,863.0 | 59.1 | 604.2 | 10.8 | 1,854.0 | 81.3 | 0 | 0 | proved |
 | `jtg_sched_hold` | 3,442 | 6 | 381 | 1,367.7 | 72.3 | 1,856.7 | 73.4 | 1,605.1 | 16.4 | 1,843.7 | 95.0 | 0 | 0 | proved |
 | `jtg_sched_fields` | 13,419 | 192 | 1,983 | 171.8 | 29.9 | 1,767.4 | 35.0 | 617.0 | 20.8 | 1,799.4 | 75.8 | 0 | 0 | proved |
-| `jtg_sched_wheel` | 38,501 | 3,445 | 20,768 | 211.7 | 55.2 | 745.0 | 416.1 | 696.9 | 23.6 | 1,313.2 | 248.0 | 0 | 0 | proved |
+| `jtg_sched_wheel` | 34,686 | 3,445 | 20,468 | 265.2 | 48.1 | 1,176.0 | 186.1 | 703.9 | 21.1 | 1,523.2 | 125.1 | 0 | 0 | proved |
+| `jtg_sched_purge` | 13,206 | 114 | 1,926 | 532.6 | 31.4 | 1,809.9 | 33.7 | 807.8 | 40.7 | 1,835.7 | 72.0 | 0 | 0 | proved |
 
 The random gap logic (`jtg_sched_gap`) has no register of its own and is
 instantiated in the formation, so it is laid out as part of `jtg_sched_form`,
@@ -241,11 +244,11 @@ from `make synth`.
 | Every latency equal to the model's to the 2^-16 ns unit, including across a step | met | `make test` (`test_top_latency`, `test_top_rx_classes`) |
 | A cell lagging its due by more than 2^31 cycles is still ordered and sent correctly | the scheduler's due compares proved exact for any two run cycles less than 2^47 apart, across 2^47 and 2^48 | `make formal` (`jtg_sched_compare`) |
 | The slow path moves records in arrival order to their own bank, loses and duplicates none, and delivers each within its bound | full proof by k-induction at 2 ports and 2 flows a port | `make formal` (`jtg_slowpath`) |
-| Every enabled flow is linked exactly once in the scheduler, none is lost or linked twice, and a due offer with credit is committed | bounded proof to 26 cycles at 4 flows, 2 channels and a 32-slot fine wheel, with flow writes held off until the scan runs | `make formal` (`jtg_sched_list`) |
+| Every enabled flow is linked exactly once in the scheduler, none is lost or linked twice, and a due offer with credit is committed | bounded proof to 26 cycles at 4 flows, 2 channels and a 32-slot fine wheel, with flow writes held off until the scan runs; no purge behind a head falls within the bound | `make formal` (`jtg_sched_list`) |
 | Line and branch coverage at least 90%, every cover point of the test plan hit, every exclusion used | 99.7% of lines (3,308 of 3,318), 99.2% of branches (1,202 of 1,212), 23 of 23 cover points, each of the 9 exclusion rules matching lines with coverage points | `make coverage` in `.ci/run` on 7deecd4, every case of its list (43 cases) |
 | RTL mutants killed by the named test | 30 of 32 killed, 2 proved equivalent (`verifier.01`, `sched.05`), none waived or open | `make mutants` in `.ci/run` on 7deecd4, every row |
 | Snapshot copy within 4,096 cycles | 177 cycles (2 ports, 256 flows) and 249 cycles (default), worst 1,959 at full load on one flow in the unit test | `make test` (`test_top_rx_snapshot`, `test_stats`) |
-| 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | met: +8.4 ps by the timing report, no failing endpoint, +41.7 ps by the estimate (see Synthesis below and the known issues) | `make synth` on 85b93bf |
+| 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | met: +3.2 ps by the timing report, no failing endpoint, +55.0 ps by the estimate (see Synthesis below and the known issues) | `make synth` on ac3a492 |
 
 ### Synthesis
 
@@ -263,38 +266,35 @@ README, Settings). The synthesis before layout keeps the default settings.
 constraints, so its ports get the chip's input and output budgets of 30 % of
 the cycle each.
 
-| Unit | Cells | Macros | Area (um2) | Slack, timing report (ps) | Slack, estimate (ps) | Worst path of the timing report | Slack in the whole design, timing report (ps), by `make synth` on 85b93bf | Measured by |
+| Unit | Cells | Macros | Area (um2) | Slack, timing report (ps) | Slack, estimate (ps) | Worst path of the timing report | Slack in the whole design, timing report (ps), by `make synth` on ac3a492 | Measured by |
 |---|---|---|---|---|---|---|---|---|
-| `jtg_sched` | 339,758 | 126 | 79,696 | 106.4 | 102.8 | `u_select.sel_read_flow_o` to `u_order.eligible_next_o`, 39 levels | 8.4 | `make synth-unit UNIT=jtg_sched` on 85b93bf |
-| `jtg_builder` | 9,465 | 0 | 1,460 | 235.5 | 203.0 | `desc_i` to `staged_due_ok_q`, 32 levels | 145.5 | `make synth-unit UNIT=jtg_builder` on 154e2fd |
-| `jtg_verifier` | 12,141 | 0 | 1,818 | 564.8 | 75.8 | `in_cell_q` to `crc_q`, 18 levels | 448.7 | `make synth-unit UNIT=jtg_verifier` on 154e2fd |
-| `jtg_timebase` | 3,751 | 0 | 691 | 346.6 | 348.0 | `arm_i` to `g_event[1].u_event.low_reached_q`, 21 levels | 376.7 | `make synth-unit UNIT=jtg_timebase` on 154e2fd |
-| `jtg_credit` | 23,572 | 0 | 3,024 | 392.9 | 416.2 | `port_idle_i` to `g_port[7].u_port.drain_q`, 24 levels | 470.9 | `make synth-unit UNIT=jtg_credit` on 154e2fd |
-| `jtg_control` | 39,962 | 0 | 5,426 | 749.7 | 382.1 | `u_axil.read_addr_q` to `u_axil.rdata_q`, 24 levels | 250.9 | `make synth-unit UNIT=jtg_control` on 154e2fd |
-| `jtg_checker` | 9,788 | 14 | 5,050 | 346.5 | 102.4 | `u_slow_queue.head_q` to `u_own_queue.stored_q`, 42 levels | 165.9 | `make synth-unit UNIT=jtg_checker` on 154e2fd |
-| `jtg_slowpath` | 42,058 | 0 | 6,098 | 187.4 | 69.9 | `g_port[2].u_stage.read_pointer_q` to `bank_full_q`, 38 levels | 398.9 | `make synth-unit UNIT=jtg_slowpath` on 154e2fd |
-| `jtg_stats` | 52,475 | 58 | 24,151 | 118.5 | 49.1 | `rx_event_i` to `u_ports.snap_q[8]`, 30 levels | 316.7 | `make synth-unit UNIT=jtg_stats` on 154e2fd |
+| `jtg_sched` | 358,084 | 130 | 83,612 | 69.7 | 105.3 | `u_form.f2_channel_hot_q` to `u_select.sel_due_o`, 38 levels | 3.2 | `make synth-unit UNIT=jtg_sched` on ac3a492 |
+| `jtg_builder` | 9,465 | 0 | 1,460 | 235.5 | 203.0 | `desc_i` to `staged_due_ok_q`, 32 levels | 156.7 | `make synth-unit UNIT=jtg_builder` on 154e2fd |
+| `jtg_verifier` | 12,141 | 0 | 1,818 | 564.8 | 75.8 | `in_cell_q` to `crc_q`, 18 levels | 396.5 | `make synth-unit UNIT=jtg_verifier` on 154e2fd |
+| `jtg_timebase` | 3,751 | 0 | 691 | 346.6 | 348.0 | `arm_i` to `g_event[1].u_event.low_reached_q`, 21 levels | 249.7 | `make synth-unit UNIT=jtg_timebase` on 154e2fd |
+| `jtg_credit` | 23,572 | 0 | 3,024 | 392.9 | 416.2 | `port_idle_i` to `g_port[7].u_port.drain_q`, 24 levels | 545.4 | `make synth-unit UNIT=jtg_credit` on 154e2fd |
+| `jtg_control` | 39,962 | 0 | 5,426 | 749.7 | 382.1 | `u_axil.read_addr_q` to `u_axil.rdata_q`, 24 levels | 403.9 | `make synth-unit UNIT=jtg_control` on 154e2fd |
+| `jtg_checker` | 9,788 | 14 | 5,050 | 346.5 | 102.4 | `u_slow_queue.head_q` to `u_own_queue.stored_q`, 42 levels | 70.4 | `make synth-unit UNIT=jtg_checker` on 154e2fd |
+| `jtg_slowpath` | 42,058 | 0 | 6,098 | 187.4 | 69.9 | `g_port[2].u_stage.read_pointer_q` to `bank_full_q`, 38 levels | 431.0 | `make synth-unit UNIT=jtg_slowpath` on 154e2fd |
+| `jtg_stats` | 52,475 | 58 | 24,151 | 118.5 | 49.1 | `rx_event_i` to `u_ports.snap_q[8]`, 30 levels | 270.8 | `make synth-unit UNIT=jtg_stats` on 154e2fd |
 
 The unit rows other than `jtg_sched` were measured on 154e2fd, whose RTL of
-those units is that of 85b93bf. One port's scheduler with the default
-settings of synthesis (`make synth-unit UNIT=jtg_sched SYNTH_TIMING_WORDS=`
-on 154e2fd) meets by 32.9 ps by the timing report and by 107.3 ps by the
-estimate. The
+those units is that of ac3a492. The
 column of the whole design and the figures below come from `make synth`,
 which writes the worst path ending in each unit to `build/synth/summary.txt`
 and `build/synth/timing_units.rpt`, and the worst 20,000 failing endpoints to
-`build/synth/failing.rpt`. It ran with two threads (`SYNTH_THREADS=2`) in
-11.5 minutes and needed 16.7 GB. With the default four threads it needs more
+`build/synth/failing.rpt`. On ac3a492 it ran with two threads
+(`SYNTH_THREADS=2`) in 27 minutes and needed 19.4 GB. With the default four threads it needs more
 than 20 GB.
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Cells | 3,474,395, of which 553,186 registers | `make synth` on 85b93bf |
-| Macros | 1,584 | `make synth` on 85b93bf |
-| Area | 910,880 um2 | `make synth` on 85b93bf |
-| Worst slack, timing report | +8.4 ps, port 3, from a holding entry's one-hot channel (`u_hold.channel_hot_q`) through the select stage's search to the selection's due (`u_select.sel_due_o`), 32 levels | `make synth` on 85b93bf |
-| Worst slack, estimate | +41.7 ps, a statistics pipeline register (`u_flow.s2_hit1_q`) to the next stage (`u_flow.s3_carry_q`) | `make synth` on 85b93bf |
-| Failing endpoints of the timing report | none | `make synth` on 85b93bf |
+| Cells | 3,685,467, of which 559,706 registers | `make synth` on ac3a492 |
+| Macros | 1,616 | `make synth` on ac3a492 |
+| Area | 946,326 um2 | `make synth` on ac3a492 |
+| Worst slack, timing report | +3.2 ps, port 2, from the formation's one-hot channel in F2 (`u_form.f2_channel_hot_q`) through the select stage's search to the selection's due (`u_select.sel_due_o`), 44 levels | `make synth` on ac3a492 |
+| Worst slack, estimate | +55.0 ps, a statistics pipeline register (`u_flow.s2_hit1_q`) to the next stage (`u_flow.s3_carry_q`) | `make synth` on ac3a492 |
+| Failing endpoints of the timing report | none | `make synth` on ac3a492 |
 
 ### Netlist simulation
 
