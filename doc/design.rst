@@ -1313,10 +1313,10 @@ sequence are read once, for the committed flow.
 
 The late-queue links are written by holding entry (six entries and the cell being
 placed) instead of by channel, because at most seven cells can move in a cycle. The
-next-pointer array therefore has 19 write ports instead of 20. No two ports write
-one entry in a cycle, so each entry takes the or of the values of the ports that
-hit it rather than a priority chain through all 19, and an assertion checks the
-single writer. The item registers and order bits hold about 3,000 flops a
+next-pointer array therefore has 19 write ports for the lists instead of 20, and
+a twentieth for the purge. No two ports write one entry in a cycle, so each
+entry takes the or of the values of the ports that hit it rather than a
+priority chain through all 20, and an assertion checks the single writer. The item registers and order bits hold about 3,000 flops a
 port. Against the eight stores of 512 x 105 bits that they replace, a port saves
 about 210 kbit of RAM, after the cell store, the due store, the wider ideal RAM
 and the wider fine slots, and adds about 21,000 flops in the formation arrays.
@@ -1324,8 +1324,9 @@ The formation arrays are flops because the successor's due and the multiply
 operands are needed in the commit cycle itself, and a RAM read issued from the
 registered selection returns one cycle too late.
 
-Next-pointer writes take a cycle of their own. The links unit registers the 19
-write requests (valid, entry and value of each port) at its input at the end of
+Next-pointer writes take a cycle of their own. The links unit registers the 20
+write requests (valid, entry, value and link flag of each port) and the two
+unlinks at its input at the end of
 the cycle in which the writers issue them. In the next cycle it decodes the
 registered requests for every entry and writes the array at the end of that
 cycle. The writers' paths end at the request registers, and the 512-entry
@@ -1389,7 +1390,7 @@ tail makes. The flags are taken from the request registers like the pointers.
 The purge's search compares every entry's next value with the classified flow
 and ands its next link flag. A cell has at most one cell before it in its list,
 so at most one entry hits, which is asserted, and the hit is encoded to the
-predecessor's index and registered. A cell due at most ``now`` is in no slot list,
+predecessor's index, which the selection record registers. A cell due at most ``now`` is in no slot list,
 so a hit always names a predecessor in a queue. A queue's head may have no live
 link to its second, because a merge into a queue of one cell makes the second
 without a write, so the purge finds a second by the queue registers, never by the
@@ -1411,14 +1412,26 @@ reset.
      - Bits
      - Reset
    * - request valid
-     - 19
+     - 20
      - cleared
    * - request entry
-     - 19 x 9
+     - 20 x 9
      - none
    * - request value
-     - 19 x 9
+     - 20 x 9
      - none
+   * - request link flag
+     - 20
+     - none
+   * - unlink valid
+     - 2
+     - cleared
+   * - unlink entry
+     - 2 x 9
+     - none
+   * - clear
+     - 1
+     - set
 
 The next pointers stay in flip-flops. One port's array of 512 x 9 bits with 19
 write ports and 2 read ports synthesizes to 76,757 cells, 4,969 of them
@@ -1688,7 +1701,8 @@ Size by sub-unit
 
 One port's scheduler at the default size, each sub-unit synthesized alone
 with ``make synth-unit UNIT=...`` on the RTL of 730ccdc (the link store with
-the 19 write ports and 2 read ports that the scheduler gives it). The
+the 19 write ports and 2 read ports that the scheduler gave it then, before its
+purge port, link flags and search). The
 formation's figures include the flow table unit, its flop arrays and the
 random gap logic, which it instantiates. The whole scheduler (``make
 synth-unit UNIT=jtg_sched``) gave 313,437 cells, 43,574 flip-flops and 126
