@@ -183,11 +183,10 @@ queue and the holding set repair hold a second time after the clock tree
 Every row below is measured by `make pnr PNR_UNIT=unit` and `make pnr-equiv
 PNR_UNIT=unit`, with the constraints that time the recovery and removal of
 each unit's asynchronous clears. The rows of the wheel, the next pointers, the
-queues, the select stage, the commit stage and the purge unit come from the RTL
-of ac3a492, those of the slip unit, the formation, the formation arrays, the
-order stage and the run unit from that of 85b93bf, and the others from that of
-ca53fbd, whose logic of those units is the same. The flow table unit of
-ac3a492 differs from that of ca53fbd in an assertion only. Every unit meets every check at both
+queues, the select stage, the commit stage, the purge unit, the flow table unit
+and the formation come from the RTL of ac3a492, those of the slip unit, the
+formation arrays, the order stage and the run unit from that of 85b93bf, and
+the others from that of ca53fbd, whose logic of those units is the same. Every unit meets every check at both
 corners and its routed netlist is proved equal to its RTL. Cells exclude fill
 and tap cells, and are counted after layout, with the clock tree and the
 repair buffers. Clears counts the registers that `rst_ni` clears or sets
@@ -205,8 +204,8 @@ asynchronously.
 | `jtg_timebase` | 6,009 | 1,282 | 878 | 666.1 | 56.7 | 1,589.1 | 64.8 | 1,292.0 | 13.4 | 1,711.3 | 89.9 | 0 | 0 | proved |
 | `jtg_sched_run` | 2,969 | 129 | 293 | 674.9 | 38.0 | 1,733.4 | 83.7 | 859.9 | 17.2 | 1,782.9 | 105.3 | 0 | 0 | proved |
 | `jtg_sched_commit` | 26,937 | 13 | 3,899 | 461.3 | 37.4 | 1,849.7 | 52.5 | 768.4 | 18.7 | 1,858.1 | 71.6 | 0 | 0 | proved |
-| `jtg_sched_form` | 29,125 | 660 | 5,605 | 205.6 | 45.6 | 1,516.2 | 76.6 | 641.4 | 18.5 | 1,691.8 | 89.1 | 0 | 0 | proved |
-| `jtg_sched_table` | 6,658 | 268 | 757 | 126.1 | 66.8 | 1,747.2 | 71.8 | 615.9 | 13.5 | 1,790.2 | 95.5 | 0 | 0 | proved |
+| `jtg_sched_form` | 29,136 | 660 | 5,627 | 151.8 | 38.1 | 1,631.9 | 43.7 | 618.8 | 18.3 | 1,754.8 | 66.2 | 0 | 0 | proved |
+| `jtg_sched_table` | 6,708 | 268 | 762 | 172.8 | 69.5 | 1,783.2 | 110.0 | 638.1 | 15.8 | 1,809.6 | 111.2 | 0 | 0 | proved |
 | `jtg_sched_profile` | 10,760 | 132 | 2,899 | 434.2 | 26.9 | 1,813.9 | 50.6 | 735.6 | 17.3 | 1,825.5 | 84.9 | 0 | 0 | proved |
 | `jtg_sched_slip` | 2,820 | 5 | 789 | 1,360.9 | 76.0 | 1,859.6 | 70.8 | 1,482.5 | 14.3 | 1,845.1 | 92.1 | 0 | 0 | proved |
 | `jtg_sched_queue` | 2,396 | 240 | 290 | 677.6 | 76.3 | 1,640.0 | 67.2 | 866.5 | 17.0 | 1,742.5 | 95.2 | 0 | 0 | proved |
