@@ -5,12 +5,12 @@ Every missed target, failing test, untested feature and known weakness of the
 current build is listed here with its reason. The targets are those of the
 requirements and are not changed by the figures below.
 
-The figures of ``make synth``, ``make synth-unit``, ``make netlist-test``
-and of the layout rows of the units whose logic changed come from the RTL of
-85b93bf. The other layout rows come from ``make pnr`` and ``make pnr-equiv``
-on ca53fbd, whose logic of those units is the same. The figures of the CI run
-(``make test``, ``make formal``, ``make coverage`` and ``make mutants``, on
-7deecd4) come from the RTL of 85b93bf.
+The figures of ``make synth``, ``make synth-unit UNIT=jtg_sched``, ``make
+netlist-test`` and of the layout rows of the units whose logic changed come
+from the RTL of ac3a492. The other layout rows come from ``make pnr`` and
+``make pnr-equiv`` on 85b93bf or ca53fbd, whose logic of those units is the
+same. The figures of the CI run (``make test``, ``make formal``, ``make
+coverage`` and ``make mutants``, on 13ae804) come from the RTL of ac3a492.
 
 Timing and area
 ---------------
@@ -195,16 +195,19 @@ Verification
        a wrap of either wheel (Formal proofs, section Limits). The proof also
        takes no flow write from the run start until the scan runs, although the
        unit allows them. With flow writes in every cycle its tasks run far
-       past the time limits of ``make formal``. In the CI run on 7deecd4 (the
-       RTL of 85b93bf) each of its nine tasks took 101 s to 239 s of
-       processor time, of the 900 s that ``make formal`` allows each process.
-   * - A CI run on two cores may come close to the two hours that CI allows
-     - No CI run on two cores was made. The clean-clone run on 7deecd4 (the
-       RTL of 85b93bf) on eight cores (README, Running) used 12,889 s of
-       processor time: lint 656 s, the simulator's tests 1,873 s, formal
-       1,900 s, coverage 8,203 s and mutants 252 s. Spread over two cores that
-       is some 6,450 s of the 7,200 s limit, short of the margin aimed at and
-       not the half hour aimed at. Coverage takes most of it, with the
+       past the time limits of ``make formal``. Run alone on the machine of
+       the CI run on 13ae804, its twelve tasks took 156 s to 741 s of
+       processor time each, of the 900 s that ``make formal`` allows each
+       process.
+   * - A CI run on two cores may pass the two hours that CI allows
+     - No CI run on two cores was made. The clean-clone run on 13ae804 (the
+       RTL of ac3a492) on eight cores (README, Running) used 41,531 s of
+       processor time on a machine that ran the checks of 7deecd4 about twice
+       as slowly as the one that measured 12,889 s for them: lint 3,822 s, the
+       simulator's tests 6,395 s, formal 6,585 s, coverage 24,032 s and
+       mutants 664 s, with a netlist simulation and a layout beside it for
+       part of the time. Spread over two cores that is far past the 7,200 s
+       limit on that machine, and not the half hour aimed at. Coverage takes most of it, with the
        Verilator builds of the eight-port design (804 s) and of the
        four-port design (488 s) in that run. The Verilator run of
        ``test_sched_long`` takes three times the simulator's time for reasons

@@ -27,7 +27,7 @@ and the runs that synthesis times alone build the buffer trees of wide nets
 and aim 5 % under the period (see Synthesis and the known issues).
 
 The CI steps (`make lint`, `make test`, `make elab`, `make formal`, `make
-coverage` and `make mutants`) ran on CIREV, which has the RTL of ac3a492
+coverage` and `make mutants`) ran on 13ae804, which has the RTL of ac3a492
 (see Running). Every unit and feature of the requirements is built and runs at
 the top level, and no data corruption is known. A stale cell dropped just
 before a cell with credit can still delay that cell by one cycle in two cases
@@ -135,11 +135,16 @@ formal` runs as many proof tasks at a time as there are cores, and limits each
 process of a task by its processor time, so a loaded machine does not stop a
 proof. Each step prints its wall and processor time.
 
-A clean-clone CI run on 7deecd4 (the RTL of 85b93bf) with an empty HOME, on
-eight cores (`bash .ci/run`), took 1,475 s and passed 225 checks: lint 160 s
-(656 s of processor time), the simulator's tests 409 s (1,873 s, 173 cases),
-elaboration 11 s, formal 570 s (1,900 s), coverage beside them 1,250 s
-(8,203 s, 43 cases) and mutants 61 s (252 s). No run on two cores was made.
+A clean-clone CI run on 13ae804 (the RTL of ac3a492) with an empty HOME, on
+eight cores (`bash .ci/run`), took 4,931 s and passed 226 checks: lint 1,364 s
+(3,822 s of processor time), the simulator's tests 1,338 s (6,395 s, 174 cases
+and one known failing module), elaboration 34 s, formal 1,998 s (6,585 s),
+coverage beside them 3,407 s (24,032 s, 43 cases and one known failing module)
+and mutants 149 s (664 s). A netlist simulation and a layout ran beside it on
+the same machine for part of that time. On the same machine the CI run on
+5132b58, whose checks differ from those of 7deecd4 by one test module, took
+2,776 s, against 1,475 s for 7deecd4 on the machine that ran it. No run on two
+cores was made.
 
 ## Parameters
 
@@ -230,8 +235,8 @@ by synthesis of the top (see the known issues).
 ## Measured results
 
 The rows measured by `make test`, `make formal`, `make coverage` and `make
-mutants` come from a run of `.ci/run` on a clean clone of 7deecd4 (the RTL of
-85b93bf) on eight cores, which passed 225 checks in 1,475 s, and the clock
+mutants` come from a run of `.ci/run` on a clean clone of 13ae804 (the RTL of
+ac3a492) on eight cores, which passed 226 checks in 4,931 s, and the clock
 from `make synth`.
 
 | Target | Result | Measured by |
@@ -244,8 +249,8 @@ from `make synth`.
 | A cell lagging its due by more than 2^31 cycles is still ordered and sent correctly | the scheduler's due compares proved exact for any two run cycles less than 2^47 apart, across 2^47 and 2^48 | `make formal` (`jtg_sched_compare`) |
 | The slow path moves records in arrival order to their own bank, loses and duplicates none, and delivers each within its bound | full proof by k-induction at 2 ports and 2 flows a port | `make formal` (`jtg_slowpath`) |
 | Every enabled flow is linked exactly once in the scheduler, none is lost or linked twice, and a due offer with credit is committed | bounded proof to 26 cycles at 4 flows, 2 channels and a 32-slot fine wheel, with flow writes held off until the scan runs; no purge behind a head falls within the bound | `make formal` (`jtg_sched_list`) |
-| Line and branch coverage at least 90%, every cover point of the test plan hit, every exclusion used | 99.7% of lines (3,308 of 3,318), 99.2% of branches (1,202 of 1,212), 23 of 23 cover points, each of the 9 exclusion rules matching lines with coverage points | `make coverage` in `.ci/run` on 7deecd4, every case of its list (43 cases) |
-| RTL mutants killed by the named test | 30 of 32 killed, 2 proved equivalent (`verifier.01`, `sched.05`), none waived or open | `make mutants` in `.ci/run` on 7deecd4, every row |
+| Line and branch coverage at least 90%, every cover point of the test plan hit, every exclusion used | 99.7% of lines (3,406 of 3,416), 99.1% of branches (1,266 of 1,278), 23 of 23 cover points, each of the 9 exclusion rules matching lines with coverage points | `make coverage` in `.ci/run` on 13ae804, every case of its list (43 cases and one known failing module) |
+| RTL mutants killed by the named test | 30 of 32 killed, 2 proved equivalent (`verifier.01`, `sched.05`), none waived or open | `make mutants` in `.ci/run` on 13ae804, every row |
 | Snapshot copy within 4,096 cycles | 177 cycles (2 ports, 256 flows) and 249 cycles (default), worst 1,959 at full load on one flow in the unit test | `make test` (`test_top_rx_snapshot`, `test_stats`) |
 | 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | met: +3.2 ps by the timing report, no failing endpoint, +55.0 ps by the estimate (see Synthesis below and the known issues) | `make synth` on ac3a492 |
 
