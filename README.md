@@ -167,7 +167,7 @@ delays and the recovery and removal of its asynchronous clears are timed.
 
 The block is far larger than the 40,000 cells that one layout takes. Even the
 smallest configuration (`NUM_PORTS` 2, `FLOWS_PER_PORT` 64, `WINDOW` 32)
-synthesizes to 568,300 cells (`make netlist-test` on 85b93bf), so the block
+synthesizes to 599,413 cells (`make netlist-test` on ac3a492), so the block
 is laid out unit by unit at that configuration, from the same settings and
 constraints, and each unit's ports get the same budget as the top's ports. The scheduler
 is laid out by its parts, and its own module holds only their instances.
@@ -306,8 +306,8 @@ The synthesis netlist of the whole top at the smallest configuration runs the
 top-level test `BackToBack64` in the simulator in four states from X, with the
 PDK's cell models (`make netlist-test`). Every top-level test checks in a
 four-state run that the control outputs (every valid, ready and `irq_o`) are
-known from reset on. On the RTL of 85b93bf the netlist (568,300 cells)
-passes, control outputs included, in 847 s of simulation for 23,486 ns of
+known from reset on. On the RTL of ac3a492 the netlist (599,413 cells)
+passes, control outputs included, in 1,671 s of simulation for 23,486 ns of
 simulated time.
 
 ## Known issues
