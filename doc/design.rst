@@ -102,6 +102,10 @@ assertions.
      - limit base
      - ``now + 3``
      - the due limit register, which holds the previous cycle's value
+   * - purge unit
+     - run cycle copy
+     - ``now``
+     - the purge candidate's due test
 
 The builder's due limit is the previous run cycle plus 3. It is a register
 loaded in every cycle from the limit base, so in the cycle after the start
