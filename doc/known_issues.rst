@@ -153,6 +153,12 @@ Verification
 
    * - Issue
      - Reason
+   * - The purge unit's run cycle copy has no in-step assertion
+     - Every other copy of the run cycle is compared with the run cycle in
+       every cycle by an assertion in the scheduler's module (Jasmine-TG
+       design, section Run cycle and its copies). The purge unit's copy, which
+       its due test reads, is not, so a drift of it would show only as a
+       purge at the wrong cycle against the model.
    * - The list proof does not reach a purge behind a head
      - The scheduler's list proof (``make formal``, ``jtg_sched_list``) is
        bounded to 26 cycles, and no purge of a cell behind a queue's head
