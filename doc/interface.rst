@@ -424,8 +424,7 @@ cycle minus its due cycle. With credit, ``tready`` high and cells whose ideal
 intervals on the port do not overlap, every slip is zero and the first beat is
 accepted less than one cycle after its ideal time, unless a stale cell is
 dropped in place of a choice in the cycle before the one in which the cell
-would be chosen, or a drop excludes the cell's channel in that cycle (see
-below).
+would be chosen (see below).
 
 Each flow counts its cells with a nonzero slip, the sum of its slips and its largest
 slip (32 bits each, saturating), read through the slip table.
@@ -464,10 +463,9 @@ most one cell.
   of ``c - 1``, whatever the offers of ``c``.
 * No cell is dropped in the two cycles after a drop.
 
-A drop of a queue's head, by either rule, and a purge of a queue's second cell
-exclude the cell's channel in the next cycle: it offers nothing to the choice or
-to a drop there. In every other respect a drop does not change the cycle after
-it, and a cell is chosen there as if no drop had taken place.
+A drop changes the cycle after it only by the cell it removes. The choice of
+that cycle is made among the cells that remain, and the cell behind a dropped
+head is offered in its place.
 
 Every port sweeps its flows for stale cells. In every run cycle ``k`` it
 classifies one flow, and the flow's cell is the port's purge candidate of ``k``
