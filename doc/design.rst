@@ -308,6 +308,16 @@ channel's late head) removes the entry and leaves the late queue empty. The due
 store is written in F2 and read by refills. A refill that reads the address being
 written takes the write data.
 
+A pop can meet a refill pending in its channel. A drop in ``c`` that pops a head
+or purges the second of a queue of three or more cells leaves that queue's
+refill pending in ``c + 1``, in which a choice may pop the same queue, and a
+purge of a head in the cycle after a choice pops one queue of a channel while
+the other queue's refill is pending. The refill lands before the pop acts, so a
+pop of the refilling queue moves the landed second to the head and starts a new
+refill from the landed cell's next pointer, which is a register. Each refill
+lands in the cycle after its own pop, so the channel's single register of the
+refilled pointer is never needed by two refills at once.
+
 Wheel and migration
 ~~~~~~~~~~~~~~~~~~~
 
@@ -533,7 +543,13 @@ of those of its own row.
      - the popped head's next due, one operand picked from the seconds' dues and
        the merge due by the selection's source bits, against every other
        unpopped item, and its eligibility
-     - with a commit, for the row and column of the popped head
+     - with a commit, for the row and column of the popped head, and for the
+       select stage in the cycle of a drop (see Drop cycles and purges)
+   * - refilled head
+     - the due store's read data of a refill that lands in this cycle, against
+       every other unpopped item, and its eligibility
+     - with a commit that pops a queue whose refill is pending, in place of the
+       popped head's row
    * - enabled cell
      - enable base plus offset against every unpopped item, and its eligibility
      - without a commit, for the formation slot's first cell
@@ -546,7 +562,13 @@ of those of its own row.
 The popped head is the head of the queue that the registered selection names
 (its source bits), so it is known at the start of ``t`` whether or not the commit
 happens. Its next due is a pick among the queues' second dues and the merge due,
-all registers. ``D_j`` is the registered selection's due, and ``delta_j``, the
+all registers. When the popped queue's refill is pending, which follows a drop
+in the cycle before (see Queue heads), its next head is the second that lands in
+``t``, whose due arrives late in the cycle from the due store. That due has a row
+of compares of its own, and the refill flag of the popped queue, a register,
+picks it in place of the popped head's row. The row from registers alone is the
+one the select stage reads, so no path runs from the due store into the select
+stage. ``D_j`` is the registered selection's due, and ``delta_j``, the
 paced flag and the paced due are read from the formation's flop arrays with the
 registered flow, so the successor's compares do not wait for the commit either.
 The order bits and eligibility bits that result are those of the item values
@@ -703,23 +725,34 @@ read.
 
 A drop that commits in ``s`` pops a queue's head (a drop bit or a candidate at a
 head), removes the second of a queue or unlinks a cell behind the second. The
-first two leave the queue in a state that the order bits of ``s - 1`` do not show
-(the popped head is still in the view, and a refill is pending that a pop in
-``s + 1`` may not meet), so the select stage of ``s`` masks that channel out of
-the credited set and the drop bits. A drop of the third kind changes no item, no
-size class that the order stage reads and no refill, so it masks nothing. The
-masks come from the registered selection, the drop commit and the purge compares
-of the queues, all known early in ``s``. A cell of a masked channel that has
-credit only from ``s + 1`` on and is due in ``s + 3`` is chosen one cycle late
-(see the known issues).
+select stage of ``s`` chooses for ``s + 1`` from the order bits of ``s - 1``,
+which do not show that drop. A drop of the second or third kind leaves every
+head in place, so those order bits stay exact. The second kind leaves a refill
+pending, which a pop in ``s + 1`` meets (see Queue heads). A pop of a head
+replaces that item by the queue's second. The order stage of ``s`` compares the
+popped head's next due, picked by the registered selection, with every item from
+registers, and tests its eligibility in ``s + 1`` (see Order stage). Its items
+are the cells of the view of ``s``, each under its own index, so the select stage
+of ``s`` puts that row and column in place of the popped head's, and the
+second's flow, due and presence in place of the head's. The commit of ``s`` is
+known from registers, so these picks are made early in the cycle. A drop bit of
+the popped channel is never needed in ``s``, because no drop follows a drop
+within two cycles.
 
-The order stage needs no change. A drop that commits in ``c`` is the commit of
-``c`` for the order stage, which forms the replacement as its item for ``c + 2``
-from the selection's due. A choice in ``c + 1`` after a drop in ``c`` is made
-from order bits of ``c - 1``, which show every item of ``c + 1`` but a popped
-head, whose channel is masked. The formation takes the slots of both commits,
-one a cycle. The start sequencer, a pending enable and a table read wait for a
-cycle without a commit.
+The popped head can be a held cell that the drop takes as it moves into its
+empty late queue in ``s`` (a drop bit on the cell that moves in ``s``). The
+select stage of ``s`` finds that cell by comparing the selection's flow with the
+flows of the held cells and of the cell placed in ``s``, all registers. The
+cell still moves in ``s`` and the drop takes it, but the channel's late head for
+``s + 1`` is picked without it, from a search for the mover of ``s + 1`` that
+leaves it out. The channel's next held cell is then its late head in ``s + 1``,
+as if the dropped cell had moved and left.
+
+A drop that commits in ``c`` is the commit of ``c`` for the order stage, which
+forms the replacement as its item for ``c + 2`` from the selection's due, so the
+order stage forms no new item for a drop. The formation takes the slots of both
+commits, one a cycle. The start sequencer, a pending enable and a table read
+wait for a cycle without a commit.
 
 Purge candidate
 ~~~~~~~~~~~~~~~
@@ -1809,7 +1842,10 @@ copies of the selection's flow, and the compares take every term but the
 delta from registers. In ``make synth`` on ac3a492 the worst path of the whole
 design (+3.2 ps by the timing report) runs from the formation's one-hot channel
 in F2 through the search to the selection's due. The winner of the search
-still drives about 50 loads of the record mux.
+still drives about 50 loads of the record mux. The popped head's row that the
+select stage takes in the cycle of a drop starts at the registered selection
+and runs through a 16-way pick of the seconds' dues and one 48-bit compare, so
+it reaches the order lookup about as early as the mover search does.
 Synthesis maps every add and subtraction to a ripple chain, so the wide sums of
 the formation and the due compares are prefix networks written out in the RTL.
 Synthesis can still fold such a network back into a chain where its estimate
