@@ -555,7 +555,8 @@ of those of its own row.
      - without a commit, for the formation slot's first cell
    * - successor
      - ``D_j + delta_j``, or ``now + 4`` for a paced successor, against every
-       item with the popped head's next due in place of its head, and its
+       item with the popped head's next due in place of its head (the
+       refilled head's due when the popped queue's refill is pending), and its
        eligibility
      - with a commit, for the formation slot's first cell
 
@@ -566,9 +567,11 @@ all registers. When the popped queue's refill is pending, which follows a drop
 in the cycle before (see Queue heads), its next head is the second that lands in
 ``t``, whose due arrives late in the cycle from the due store. That due has a row
 of compares of its own, and the refill flag of the popped queue, a register,
-picks it in place of the popped head's row. The row from registers alone is the
-one the select stage reads, so no path runs from the due store into the select
-stage. ``D_j`` is the registered selection's due, and ``delta_j``, the
+picks it in place of the popped head's row. The successor set compares the
+successor with that due as well, as one more target of its split compares, whose
+terms then wait for the due store as the delta does. The row from registers
+alone is the one the select stage reads, so no path runs from the due store into
+the select stage. ``D_j`` is the registered selection's due, and ``delta_j``, the
 paced flag and the paced due are read from the formation's flop arrays with the
 registered flow, so the successor's compares do not wait for the commit either.
 The order bits and eligibility bits that result are those of the item values
@@ -731,10 +734,17 @@ head in place, so those order bits stay exact. The second kind leaves a refill
 pending, which a pop in ``s + 1`` meets (see Queue heads). A pop of a head
 replaces that item by the queue's second. The order stage of ``s`` compares the
 popped head's next due, picked by the registered selection, with every item from
-registers, and tests its eligibility in ``s + 1`` (see Order stage). Its items
-are the cells of the view of ``s``, each under its own index, so the select stage
-of ``s`` puts that row and column in place of the popped head's, and the
-second's flow, due and presence in place of the head's. The commit of ``s`` is
+registers, and tests its eligibility in ``s + 1`` (see Order stage). The row's
+compares are taken as the order stage makes them, before the entry that a
+placement of ``s`` takes is given the placed cell's results. Their operands are
+then the dues of the view of ``s``, and each view cell's compare sits at the
+view cell's own position: a queue head at its queue's item, a holding entry at
+its entry's item, the cell placed in ``s`` at the item of the cell placed in
+the order stage's own cycle and the cell in F1 at the item of the cell placed in
+the cycle after. A late head
+that moved in ``s - 1`` is compared by its own due at its late queue's item. The
+select stage of ``s`` puts that row and column in place of the popped head's,
+and the second's flow, due and presence in place of the head's. The commit of ``s`` is
 known from registers, so these picks are made early in the cycle. A drop bit of
 the popped channel is never needed in ``s``, because no drop follows a drop
 within two cycles.
@@ -789,9 +799,9 @@ the commit of ``k`` neither takes it nor makes it a head. A cell due at most
 ``now`` was placed into the holding set, or its slot was scanned and its list
 merged into the wheel queue by ``now - 5``, so a cell that has a predecessor is
 in a wheel or late queue and never in a slot list of the wheel. The flow is the
-second of a queue when it equals the queue's second. It is a later cell, or the
-second that a pending refill loads, when the search finds its predecessor (see
-Next pointers). The queue registers of ``k`` hold the moves of ``k - 1``, which
+second of a queue when it equals the queue's second as the cycle finds it, a
+second that a pending refill loads in ``k`` included. It is a later cell when
+the search finds its predecessor (see Next pointers). The queue registers of ``k`` hold the moves of ``k - 1``, which
 the specification makes in ``k``, so a cell that moves in ``k`` is classified
 from ``k + 1`` on, and the specification takes the queues before the moves of
 ``k``. The commit of ``k`` takes the cell or makes it a head only when it pops a
@@ -807,7 +817,7 @@ the select stage's hold. The first flow it gives is classified in the second
 cycle after the start event.
 
 A candidate at a head is purged as a drop of that head: the record carries the
-queue's source bit, the commit pops it and the channel is masked. Behind the head
+queue's source bit, and the commit pops it. Behind the head
 the purge in ``c`` acts on each queue from its state as the cycle finds it, with
 the refill of that cycle loaded, before the merge or move of the cycle:
 

@@ -461,7 +461,7 @@ most one cell.
   When there is none, it purges the purge candidate of ``c - 1``.
 * A cycle ``c`` after a cell was chosen in ``c - 1`` purges the purge candidate
   of ``c - 1``, whatever the offers of ``c``.
-* No cell is dropped in the two cycles after a drop.
+* No drop cycle falls in the two cycles after a drop.
 
 A drop changes the cycle after it only by the cell it removes. The choice of
 that cycle is made among the cells that remain, and the cell behind a dropped
