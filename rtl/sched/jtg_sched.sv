@@ -372,6 +372,8 @@ module jtg_sched
   logic [NumChannels-1:0][FlowBits-1:0] wheel_second_flow;
   logic [NumChannels-1:0] late_second_valid;
   logic [NumChannels-1:0][FlowBits-1:0] late_second_flow;
+  logic [NumChannels-1:0] wheel_refill;
+  logic [NumChannels-1:0] late_refill;
   logic purge;
   logic [NumChannels-1:0] purge_second;
   logic [NumChannels-1:0] purge_tail;
@@ -412,6 +414,8 @@ module jtg_sched
         .purge_append_head_o(purge_append_head[channel]),
         .refill_o          (refill[channel]),
         .refill_flow_o     (refill_flow[channel]),
+        .wheel_refill_o    (wheel_refill[channel]),
+        .late_refill_o     (late_refill[channel]),
         .refill_next_i     (refill_next),
         .refill_due_i      (refill_due),
         .wheel_valid_o     (wheel_valid[channel]),
@@ -550,7 +554,6 @@ module jtg_sched
   logic purge_appended;
   logic [FlowBits-1:0] purge_entry;
   logic [FlowBits-1:0] purge_value;
-  logic [NumChannels-1:0] drop_mask;
 
   always_comb begin
     purge_entry = sel_prev;
@@ -574,14 +577,15 @@ module jtg_sched
   assign link_unlink_flow[0] = sel_flow;
   assign link_unlink_flow[1] = link_read_flow[1];
 
-  // channels that a drop now takes out of the view of the next cycle
-  assign drop_mask = !drop ? '0 : (sel_any != '0) ? sel_any : (purge ? purge_second : '0);
-
   // order stage, for a commit two cycles later
   item_set_t [OrderItems-1:0] ahead;
   item_set_t [OrderItems-1:0] ahead_move;
   item_set_t eligible_now;
   item_set_t eligible_next;
+  item_set_t popped_ahead;
+  item_set_t popped_behind;
+  logic popped_next;
+  cycle_t popped_due;
 
   jtg_sched_order #(
       .FLOWS_PER_PORT(FLOWS_PER_PORT)
@@ -596,6 +600,9 @@ module jtg_sched
       .merge_due_i       (merge_due),
       .late_due_i        (late_due),
       .late_second_due_i (late_second_due),
+      .wheel_refill_i    (wheel_refill),
+      .late_refill_i     (late_refill),
+      .refill_due_i      (refill_due),
       .sel_wheel_i       (sel_wheel),
       .sel_late_i        (sel_late),
       .hold_due_i        (hold_due),
@@ -612,7 +619,11 @@ module jtg_sched
       .before_o          (ahead),
       .before_move_o     (ahead_move),
       .eligible_now_o    (eligible_now),
-      .eligible_next_o   (eligible_next)
+      .eligible_next_o   (eligible_next),
+      .popped_ahead_o    (popped_ahead),
+      .popped_behind_o   (popped_behind),
+      .popped_next_o     (popped_next),
+      .popped_due_o      (popped_due)
   );
 
   // select stage, for a commit in the next cycle
@@ -633,6 +644,14 @@ module jtg_sched
       .late_flow_i          (late_flow),
       .late_due_i           (late_due),
       .late_moved_i         (late_moved),
+      .wheel_second_valid_i (wheel_second_valid),
+      .wheel_second_flow_i  (wheel_second_flow),
+      .late_second_valid_i  (late_second_valid),
+      .late_second_flow_i   (late_second_flow),
+      .popped_ahead_i       (popped_ahead),
+      .popped_behind_i      (popped_behind),
+      .popped_next_i        (popped_next),
+      .popped_due_i         (popped_due),
       .hold_valid_i         (hold_valid),
       .hold_flow_i          (hold_flow),
       .hold_channel_i       (hold_channel),
@@ -654,7 +673,6 @@ module jtg_sched
       .choose_i             (choose),
       .choose_stale_i       (stale),
       .drop_i               (drop),
-      .drop_mask_i          (drop_mask),
       .dropped_i            (dropped),
       .purge_after_i        (purge_after),
       .purge_without_i      (purge_without),
@@ -774,6 +792,9 @@ module jtg_sched
                 pop_late[channel] |-> late_valid[channel] ?
                 late_flow[channel] == sel_flow : move[channel] && move_flow[channel] == sel_flow)
   end
+
+  // a drop pops a queue whose refill has landed
+  `JTG_ASSERT(DropPopsSettledQueue, drop |-> ((pop_wheel & wheel_refill) | (pop_late & late_refill)) == '0)
 
   // a purge finds its cell in one queue, never at a head
   `JTG_ASSERT(PurgeInOneQueue, purge |-> $onehot0(purge_second) && $onehot0(purge_tail))

@@ -17,6 +17,10 @@ module jtg_sched_order
     input  cycle_t                         merge_due_i,
     input  cycle_t    [   NumChannels-1:0] late_due_i,
     input  cycle_t    [   NumChannels-1:0] late_second_due_i,
+    // refills pending in this cycle, and the due of the second they load
+    input  logic      [   NumChannels-1:0] wheel_refill_i,
+    input  logic      [   NumChannels-1:0] late_refill_i,
+    input  cycle_t                         refill_due_i,
     // queue that the selection names, popped by a commit of this cycle
     input  logic      [   NumChannels-1:0] sel_wheel_i,
     input  logic      [   NumChannels-1:0] sel_late_i,
@@ -37,7 +41,12 @@ module jtg_sched_order
     output item_set_t [    OrderItems-1:0] before_o,
     output item_set_t [    OrderItems-1:0] before_move_o,
     output item_set_t                      eligible_now_o,
-    output item_set_t                      eligible_next_o
+    output item_set_t                      eligible_next_o,
+    // the popped head's next due against the items of this cycle, from registers
+    output item_set_t                      popped_ahead_o,
+    output item_set_t                      popped_behind_o,
+    output logic                           popped_next_o,
+    output cycle_t                         popped_due_o
 );
 
   // run cycle plus three and plus four
@@ -74,11 +83,13 @@ module jtg_sched_order
   cycle_t [OrderItems-1:0] due;
   item_set_t popped;
   cycle_t popped_due;
+  logic popped_refill;
 
   always_comb begin
     due = '0;
     popped = '0;
     popped_due = '0;
+    popped_refill = 1'b0;
     for (int channel = 0; channel < NumChannels; channel++) begin
       due[ItemWheel+channel] = wheel_valid_i[channel] ? wheel_due_i[channel] : merge_due_i;
       due[ItemLate+channel] = late_due_i[channel];
@@ -86,9 +97,11 @@ module jtg_sched_order
       popped[ItemLate+channel] = sel_late_i[channel];
       if (sel_wheel_i[channel]) begin
         popped_due = wheel_two_i[channel] ? wheel_second_due_i[channel] : merge_due_i;
+        popped_refill = wheel_refill_i[channel];
       end
       if (sel_late_i[channel]) begin
         popped_due = late_second_due_i[channel];
+        popped_refill = late_refill_i[channel];
       end
     end
     for (int index = 0; index < HoldingEntries; index++) begin
@@ -118,7 +131,8 @@ module jtg_sched_order
   // eligible only at due now + 4, so it is compared as that value.
   localparam int unsigned TargetPopped = OrderItems;
   localparam int unsigned TargetHorizon = OrderItems + 1;
-  localparam int unsigned Targets = OrderItems + 2;
+  localparam int unsigned TargetRefill = OrderItems + 2;
+  localparam int unsigned Targets = OrderItems + 3;
   localparam int unsigned UpperBits = CycleBits - 1 - DeltaBits;
 
   localparam item_set_t SuccessorCompared = ~((item_set_t'(1) << ItemSuccessor) |
@@ -140,8 +154,8 @@ module jtg_sched_order
   logic [UpperBits-1:0] commit_upper_inverse;
   delta_t successor_low;
   logic successor_carry;
-  logic [TargetPopped:0] successor_ahead_of;
-  logic [TargetPopped:0] successor_tie_of;
+  logic [Targets-1:0] successor_ahead_of;
+  logic [Targets-1:0] successor_tie_of;
   logic successor_reached;
 
   assign commit_upper_inverse = ~commit_due_i[CycleBits-2:DeltaBits];
@@ -177,6 +191,8 @@ module jtg_sched_order
         assign target_due = horizon_next;
       end else if (target == TargetPopped) begin : g_popped_due
         assign target_due = popped_due;
+      end else if (target == TargetRefill) begin : g_refill_due
+        assign target_due = refill_due_i;
       end else begin : g_item_due
         assign target_due = due[target];
       end
@@ -202,6 +218,8 @@ module jtg_sched_order
 
       if (target == TargetHorizon) begin : g_horizon
         assign successor_reached = step_ahead || step_tie;
+        assign successor_ahead_of[target] = 1'b0;
+        assign successor_tie_of[target] = 1'b0;
       end else begin : g_due
         assign successor_ahead_of[target] = successor_paced_i ?
             cycle_lt(horizon_next, target_due) : step_ahead;
@@ -215,6 +233,8 @@ module jtg_sched_order
   item_set_t [OrderItems-1:0] pair_ahead;
   item_set_t popped_ahead_raw;
   item_set_t popped_behind_raw;
+  item_set_t refill_ahead_raw;
+  item_set_t refill_behind_raw;
   item_set_t enabled_ahead_raw;
   item_set_t enabled_behind_raw;
   item_set_t successor_ahead_raw;
@@ -226,6 +246,8 @@ module jtg_sched_order
     pair_ahead = '0;
     popped_ahead_raw = '0;
     popped_behind_raw = '0;
+    refill_ahead_raw = '0;
+    refill_behind_raw = '0;
     enabled_ahead_raw = '0;
     enabled_behind_raw = '0;
     for (int first = 0; first < OrderItems; first++) begin
@@ -240,6 +262,8 @@ module jtg_sched_order
       if (other != ItemSuccessor) begin
         popped_ahead_raw[other]  = cycle_lt(popped_due, due[other]);
         popped_behind_raw[other] = !popped_ahead_raw[other] && popped_due != due[other];
+        refill_ahead_raw[other]  = cycle_lt(refill_due_i, due[other]);
+        refill_behind_raw[other] = !refill_ahead_raw[other] && refill_due_i != due[other];
       end
       if (other != ItemSuccessor && other != ItemReplacement) begin
         enabled_ahead_raw[other] = sum_lt(enable_base_i, cycle_t'(enable_offset_i), due[other]);
@@ -252,9 +276,16 @@ module jtg_sched_order
   assign successor_ahead_raw = successor_ahead_of[OrderItems-1:0];
   assign successor_behind_raw = ~successor_ahead_of[OrderItems-1:0] &
       ~successor_tie_of[OrderItems-1:0] & SuccessorCompared;
-  assign successor_before_popped = successor_ahead_of[TargetPopped];
-  assign popped_before_successor = !successor_ahead_of[TargetPopped] &&
-      !successor_tie_of[TargetPopped];
+  // a pop that meets its queue's pending refill takes the landed second's compares
+  assign successor_before_popped = popped_refill ? successor_ahead_of[TargetRefill] :
+      successor_ahead_of[TargetPopped];
+  assign popped_before_successor = popped_refill ?
+      !successor_ahead_of[TargetRefill] && !successor_tie_of[TargetRefill] :
+      !successor_ahead_of[TargetPopped] && !successor_tie_of[TargetPopped];
+
+  assign popped_due_o    = popped_due;
+  assign popped_ahead_o  = popped_ahead_raw;
+  assign popped_behind_o = popped_behind_raw;
 
   // results with the placed cell in its entry, unpopped and after a pop
   item_set_t [OrderItems-1:0] kept_ahead;
@@ -272,8 +303,10 @@ module jtg_sched_order
     for (int index = 0; index < HoldingEntries; index++) begin
       if (hold_free_i[index]) kept_ahead[ItemHold+index] = kept_ahead[ItemPlaced];
     end
-    popped_ahead = placed_in_entry(popped_ahead_raw, hold_free_i);
-    popped_behind = placed_in_entry(popped_behind_raw, hold_free_i);
+    popped_ahead = placed_in_entry(popped_refill ? refill_ahead_raw : popped_ahead_raw,
+                                   hold_free_i);
+    popped_behind = placed_in_entry(popped_refill ? refill_behind_raw : popped_behind_raw,
+                                    hold_free_i);
     enabled_ahead = placed_in_entry(enabled_ahead_raw, hold_free_i);
     enabled_behind = placed_in_entry(enabled_behind_raw, hold_free_i);
     successor_ahead = placed_in_entry((successor_ahead_raw & ~popped) |
@@ -322,8 +355,13 @@ module jtg_sched_order
   logic popped_now;
   logic popped_next;
 
-  assign popped_now  = cycle_le(popped_due, horizon_now);
-  assign popped_next = cycle_le(popped_due, horizon_next);
+  logic unrefilled_now;
+
+  assign unrefilled_now = cycle_le(popped_due, horizon_now);
+  assign popped_now  = popped_refill ? cycle_le(refill_due_i, horizon_now) : unrefilled_now;
+  assign popped_next = popped_refill ? cycle_le(refill_due_i, horizon_next) :
+      cycle_le(popped_due, horizon_next);
+  assign popped_next_o = unrefilled_now;
 
   always_comb begin
     for (int item = 0; item < OrderItems; item++) begin

@@ -36,6 +36,8 @@ module jtg_sched_queue
     // refill of the second, next pointer in the pop cycle and due one cycle later
     output logic                  refill_o,
     output logic   [FlowBits-1:0] refill_flow_o,
+    output logic                  wheel_refill_o,
+    output logic                  late_refill_o,
     input  logic   [FlowBits-1:0] refill_next_i,
     input  cycle_t                refill_due_i,
     // heads
@@ -169,6 +171,8 @@ module jtg_sched_queue
   assign late_due_o         = late_now.head.due;
 
   assign wheel_second_due_o = wheel_q.second.due;
+  assign wheel_refill_o     = wheel_q.refill;
+  assign late_refill_o      = late_q.refill;
   assign wheel_two_o        = two_or_more(wheel_q.size);
   assign late_second_due_o  = late_q.second.due;
 
@@ -392,11 +396,10 @@ module jtg_sched_queue
     return size == QueueTwo || (size == QueueMore && !refill);
   endfunction
 
-  // a popped head is present, and a pop never meets a pending refill
+  // a popped head is present, and the refills of a channel never overlap
   `JTG_ASSERT(PopWheelHead, pop_wheel_i |-> wheel_now.head.valid)
   `JTG_ASSERT(PopLateHead, pop_late_i |-> late_now.head.valid || move_i)
   `JTG_ASSERT(PopLateNamed, pop_late_i |-> sel_late_i)
-  `JTG_ASSERT(PopAfterRefill, (pop_wheel_i || pop_late_i) |-> !wheel_q.refill && !late_q.refill)
   `JTG_ASSERT(OneRefill, !(wheel_q.refill && late_q.refill))
   `JTG_ASSERT(PurgeNoPop, purge_i |-> !pop_wheel_i && !pop_late_i)
   `JTG_ASSERT(PurgeNotHead, purge_i |-> !(wheel_now.head.valid && wheel_now.head.flow == purge_flow_i)

@@ -24,6 +24,15 @@ module jtg_sched_select
     input  cycle_t    [   NumChannels-1:0]                     late_due_i,
     // late heads of the next cycle that a move of this cycle brings
     input  logic      [   NumChannels-1:0]                     late_moved_i,
+    // seconds of the queues, and the popped head's next cell against this cycle's cells
+    input  logic      [   NumChannels-1:0]                     wheel_second_valid_i,
+    input  logic      [   NumChannels-1:0][      FlowBits-1:0] wheel_second_flow_i,
+    input  logic      [   NumChannels-1:0]                     late_second_valid_i,
+    input  logic      [   NumChannels-1:0][      FlowBits-1:0] late_second_flow_i,
+    input  item_set_t                                          popped_ahead_i,
+    input  item_set_t                                          popped_behind_i,
+    input  logic                                               popped_next_i,
+    input  cycle_t                                             popped_due_i,
     // holding entries
     input  logic      [HoldingEntries-1:0]                     hold_valid_i,
     input  logic      [HoldingEntries-1:0][      FlowBits-1:0] hold_flow_i,
@@ -45,12 +54,10 @@ module jtg_sched_select
     input  cycle_t                                             forming_due_i,
     // credit of the next cycle
     input  logic      [   NumChannels-1:0]                     credit_next_ok_i,
-    // the commit of this cycle: a choice (late), a drop and the channels it leaves out of view,
-    // and a drop in the last cycle
+    // the commit of this cycle, a choice (late) or a drop, and a drop in the last cycle
     input  logic                                               choose_i,
     input  logic                                               choose_stale_i,
     input  logic                                               drop_i,
-    input  logic      [   NumChannels-1:0]                     drop_mask_i,
     input  logic                                               dropped_i,
     // purge candidate, valid after a choice of this cycle or without one
     input  logic                                               purge_after_i,
@@ -105,6 +112,27 @@ module jtg_sched_select
   cycle_t [ViewItems-1:0] due_of;
   view_set_t stale_of;
 
+  // A drop that commits now and pops a head leaves the queue's second as its head in the next
+  // cycle. The commit is known from registers, so the second takes the head's place in the view
+  // early, with the order stage's compares of this cycle for its row and column.
+  logic [NumChannels-1:0] drop_wheel;
+  logic [NumChannels-1:0] drop_late;
+  logic [NumChannels-1:0] late_present;
+  view_set_t dropped_view;
+
+  assign drop_wheel = drop_i ? sel_wheel_o : '0;
+  assign drop_late  = drop_i ? sel_late_o : '0;
+
+  always_comb begin
+    dropped_view = '0;
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      dropped_view[ViewWheel+channel] = drop_wheel[channel];
+      dropped_view[ViewLate+channel]  = drop_late[channel];
+      late_present[channel] = drop_late[channel] ? late_second_valid_i[channel] :
+          late_valid_i[channel];
+    end
+  end
+
   always_comb begin
     for (int channel = 0; channel < NumChannels; channel++) begin
       item_of[ViewWheel+channel] = item_set_t'(1) << (ItemWheel + channel);
@@ -116,10 +144,12 @@ module jtg_sched_select
       channel_of[ViewLate+channel] = channel_t'(channel);
       hot_of[ViewWheel+channel] = channel_set_t'(1) << channel;
       hot_of[ViewLate+channel] = channel_set_t'(1) << channel;
-      flow_of[ViewWheel+channel] = wheel_flow_i[channel];
-      flow_of[ViewLate+channel] = late_flow_i[channel];
-      due_of[ViewWheel+channel] = wheel_due_i[channel];
-      due_of[ViewLate+channel] = late_due_i[channel];
+      flow_of[ViewWheel+channel] = drop_wheel[channel] ? wheel_second_flow_i[channel] :
+          wheel_flow_i[channel];
+      flow_of[ViewLate+channel] = drop_late[channel] ? late_second_flow_i[channel] :
+          late_flow_i[channel];
+      due_of[ViewWheel+channel] = drop_wheel[channel] ? popped_due_i : wheel_due_i[channel];
+      due_of[ViewLate+channel] = drop_late[channel] ? popped_due_i : late_due_i[channel];
       stale_of[ViewWheel+channel] = wheel_stale_i[channel];
       stale_of[ViewLate+channel] = late_stale_i[channel];
     end
@@ -171,6 +201,30 @@ module jtg_sched_select
       end
       eligible_now[first]  = present[first] && |(item_of[first] & eligible_now_i);
       eligible_next[first] = present[first] && |(item_of[first] & eligible_next_i);
+    end
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      if (drop_wheel[channel]) begin
+        eligible_next[ViewWheel+channel] = wheel_second_valid_i[channel] && popped_next_i;
+      end
+    end
+  end
+
+  // The order stage's compares of this cycle take the dues of this cycle's cells, and each
+  // view position equals its order item, so the dropped head's row and column are read from them
+  // by position.
+  view_set_t [ViewItems-1:0] ahead_view;
+
+  always_comb begin
+    for (int first = 0; first < ViewItems; first++) begin
+      for (int second = 0; second < ViewItems; second++) begin
+        if (dropped_view[first]) begin
+          ahead_view[first][second] = popped_ahead_i[second];
+        end else if (dropped_view[second]) begin
+          ahead_view[first][second] = popped_behind_i[first];
+        end else begin
+          ahead_view[first][second] = ahead[first][second];
+        end
+      end
     end
   end
 
@@ -225,10 +279,25 @@ module jtg_sched_select
   hold_set_t mover;
   logic [NextItems-1:0] next_mover;
 
+  // A drop of the cell that moves into its empty late queue now takes it from the late queue,
+  // so the search for the mover of the next cycle leaves it out. The cell is found by flow.
+  hold_set_t dropped_held;
+  view_set_t held_out;
+
+  always_comb begin
+    held_out = '0;
+    for (int index = 0; index < HoldItems; index++) begin
+      dropped_held[index] = drop_i && sel_late_o != '0 && flow_of[ViewHold+index] == sel_flow_o &&
+          (index == HoldingEntries || present[ViewHold+index]);
+      held_out[ViewHold+index] = dropped_held[index];
+    end
+  end
+
   assign now_absent  = eligible_now & ~FormingBit & ~PlacedBit;
   assign now_placed  = now_absent | (eligible_now_i[ItemForming] ? PlacedBit : '0);
-  assign next_absent = eligible_next & ~PlacedBit;
-  assign next_placed = next_absent | (eligible_next_i[ItemForming] ? PlacedBit : '0);
+  assign next_absent = eligible_next & ~PlacedBit & ~held_out;
+  assign next_placed = (next_absent | (eligible_next_i[ItemForming] ? PlacedBit : '0)) &
+      ~held_out;
 
   always_comb begin
     if (placed_i) begin
@@ -275,6 +344,7 @@ module jtg_sched_select
   always_comb begin
     for (int channel = 0; channel < NumChannels; channel++) begin
       view_set_t moving;
+      view_set_t kept_moving;
       view_set_t next_moving;
       moving = '0;
       next_moving = '0;
@@ -284,17 +354,18 @@ module jtg_sched_select
           next_moving[ViewHold+index] = next_mover[index];
         end
       end
-      if (late_valid_i[channel]) begin
+      kept_moving = moving & ~held_out;
+      if (late_present[channel]) begin
         late_pick[channel] = view_set_t'(1) << (ViewLate + channel);
-      end else if (moving != '0) begin
-        late_pick[channel] = moving;
+      end else if (kept_moving != '0) begin
+        late_pick[channel] = kept_moving;
       end else begin
         late_pick[channel] = next_moving;
       end
       late_ok[channel]  = late_pick[channel] != '0;
       wheel_ok[channel] = eligible_next[ViewWheel+channel];
       for (int item = 0; item < ViewItems; item++) begin
-        late_first[channel][item] = ahead[item][ViewWheel+channel];
+        late_first[channel][item] = ahead_view[item][ViewWheel+channel];
       end
       late_first[channel] = late_first[channel] & late_pick[channel];
       late_stale[channel] = (late_pick[channel] & stale_of) != '0;
@@ -334,7 +405,7 @@ module jtg_sched_select
       for (int channel = 0; channel < NumChannels; channel++) begin
         ahead_of_late[item][channel] = 1'b0;
         for (int index = 0; index < LateItems; index++) begin
-          if (late_set[channel][index] && ahead[item][late_view(channel, index)]) begin
+          if (late_set[channel][index] && ahead_view[item][late_view(channel, index)]) begin
             ahead_of_late[item][channel] = 1'b1;
           end
         end
@@ -342,14 +413,14 @@ module jtg_sched_select
     end
     for (int first = 0; first < NumChannels; first++) begin
       for (int second = 0; second < NumChannels; second++) begin
-        wheel_wheel[first][second] = ahead[ViewWheel+first][ViewWheel+second];
+        wheel_wheel[first][second] = ahead_view[ViewWheel+first][ViewWheel+second];
         wheel_late[first][second]  = ahead_of_late[ViewWheel+first][second];
         late_wheel[first][second]  = 1'b0;
         late_late[first][second]   = 1'b0;
         for (int index = 0; index < LateItems; index++) begin
           if (late_set[first][index]) begin
             late_wheel[first][second] = late_wheel[first][second] ||
-                ahead[late_view(first, index)][ViewWheel+second];
+                ahead_view[late_view(first, index)][ViewWheel+second];
             late_late[first][second] = late_late[first][second] ||
                 ahead_of_late[late_view(first, index)][second];
           end
@@ -374,19 +445,18 @@ module jtg_sched_select
   logic [NumChannels-1:0] candidate;
   logic [NumChannels-1:0] winner;
 
-  // A drop that commits now leaves its channel out of the view of the next cycle, and no drop
-  // follows a drop within two cycles.
+  // no drop follows a drop within two cycles
   logic drop_block;
 
   assign drop_block = drop_i || dropped_i;
-  assign credited = offer_ok & credit_next_ok_i & ~drop_mask_i;
+  assign credited = offer_ok & credit_next_ok_i;
 
   always_comb begin
     for (int channel = 0; channel < NumChannels; channel++) begin
       droppable[channel] = take_late[channel] ? late_ok[channel] && late_stale[channel] :
           wheel_ok[channel] && wheel_stale_i[channel];
     end
-    droppable = drop_block ? '0 : droppable & ~drop_mask_i;
+    droppable = drop_block ? '0 : droppable;
     candidate = (credited != '0) ? credited : droppable;
     for (int channel = 0; channel < NumChannels; channel++) begin
       winner[channel] = candidate[channel];
@@ -486,7 +556,12 @@ module jtg_sched_select
     late_item_q   <= moved_item;
   end
 
+  `JTG_ASSERT_STATIC(ViewsAreItems, ViewWheel == ItemWheel && ViewLate == ItemLate &&
+                    ViewHold == ItemHold && ViewPlaced == ItemPlaced && ViewForming == ItemForming)
   `JTG_ASSERT(MoveOrderCopy, before_move_i == before_i)
+  `JTG_ASSERT(DroppedMoverMoves,
+              drop_i && (sel_late_o & ~late_valid_i) != '0 |-> $onehot(dropped_held & mover))
+  `JTG_ASSERT(DroppedHeadNotHeld, drop_i && (sel_late_o & late_valid_i) != '0 |-> dropped_held == '0)
   `JTG_ASSERT(ReadFlowCopies, sel_read_flow_o == {FieldReads{sel_flow_o}})
   `JTG_ASSERT(WinnerOneHot, $onehot0(winner))
   `JTG_ASSERT(WinnerHasCreditOrStale,
