@@ -238,8 +238,6 @@ class PortState:
     dropped_at: int = None
     committed_at: int = None
     last_drop: int = None
-    excluded: tuple = ()
-    excluded_in: int = None
     sweep: int = 0
     classified: int = None
     candidate: TxCell = None
@@ -536,9 +534,6 @@ class Emitter:
                 else:
                     port.starve[channel] = 0
 
-            # a channel whose head or second cell was dropped in the cycle before offers nothing
-            excluded = port.excluded if port.excluded_in == cycle else ()
-            open_offers = [None if channel in excluded else offers[channel] for channel in range(NUM_CHANNELS)]
             heads = self._heads(port)
 
             # choice, where a stale cell chosen is dropped and the cycle after it chooses nothing
@@ -552,11 +547,11 @@ class Emitter:
             dropped = None
             purged = None
             if may_choose:
-                candidates = [(open_offers[ch][1].due, ch) for ch in range(NUM_CHANNELS)
-                              if open_offers[ch] is not None and port.credits[ch] > 0]
+                candidates = [(offers[ch][1].due, ch) for ch in range(NUM_CHANNELS)
+                              if offers[ch] is not None and port.credits[ch] > 0]
                 if candidates:
                     _, channel = min(candidates)
-                    source, cell = open_offers[channel]
+                    source, cell = offers[channel]
                     self._record_choice(port, port_index, cycle, channel, source, cell, late_before, moved)
                     self._take_head(port, channel, source)
                     committed = True
@@ -564,25 +559,25 @@ class Emitter:
                     if cell.generation != self.flows[cell.flow].generation:
                         port.dropped_at = cycle
                         dropped = cell
-                        self._drop_from(port, cell, cycle, run_cycle, head=True)
+                        self._drop_from(port, cell, cycle, run_cycle)
                     else:
                         self._choose(port, cell, cycle, run_cycle, remaining_at_choice if presenting is not None else 0)
                         chosen_now[port_index][channel] = 1
 
             # drop cycle
             if active and not committed and (port.last_drop is None or cycle - port.last_drop >= DROP_SPACING):
-                credited = any(open_offers[ch] is not None and port.credits[ch] > 0 for ch in range(NUM_CHANNELS))
+                credited = any(offers[ch] is not None and port.credits[ch] > 0 for ch in range(NUM_CHANNELS))
                 # after a choice only a purge may take the cycle
                 if not credited and port.committed_at != cycle - 1:
-                    stale = [(open_offers[ch][1].due, ch) for ch in range(NUM_CHANNELS)
-                             if open_offers[ch] is not None and self._stale_candidate(open_offers[ch][1], cycle)]
+                    stale = [(offers[ch][1].due, ch) for ch in range(NUM_CHANNELS)
+                             if offers[ch] is not None and self._stale_candidate(offers[ch][1], cycle)]
                     if stale:
                         _, channel = min(stale)
-                        source, cell = open_offers[channel]
+                        source, cell = offers[channel]
                         self._record_choice(port, port_index, cycle, channel, source, cell, late_before, moved)
                         self._take_head(port, channel, source)
                         dropped = cell
-                        self._drop_from(port, cell, cycle, run_cycle, head=True)
+                        self._drop_from(port, cell, cycle, run_cycle)
                 purge = port.candidate if port.candidate_in == cycle - 1 else None
                 if dropped is None and purge is not None and (not credited or port.committed_at == cycle - 1):
                     dropped = purged = purge
@@ -653,7 +648,6 @@ class Emitter:
             port.candidate = None
             port.candidate_in = None
             port.classified = None
-            port.excluded_in = None
 
     def _start_flow(self, flow: int, cycle: int) -> None:
         state = self.flows[flow]
@@ -725,11 +719,8 @@ class Emitter:
         if state.queued is cell:
             state.queued = None
 
-    def _drop_from(self, port: PortState, cell: TxCell, cycle: int, run_cycle: int, head: bool) -> None:
+    def _drop_from(self, port: PortState, cell: TxCell, cycle: int, run_cycle: int) -> None:
         port.last_drop = cycle
-        if head:
-            port.excluded = (cell.channel,)
-            port.excluded_in = cycle + 1
         self._drop(cell, cycle, run_cycle)
 
     def _purge(self, port: PortState, cell: TxCell, cycle: int, run_cycle: int) -> None:
@@ -737,14 +728,12 @@ class Emitter:
         channel = cell.channel
         if cell.queue == "wheel":
             entries = port.wheel[channel]
-            ranked = [entry[2] for entry in heapq.nsmallest(2, entries)]
             port.wheel[channel] = [entry for entry in entries if entry[2] is not cell]
             heapq.heapify(port.wheel[channel])
         else:
-            ranked = list(port.late[channel])[:2]
             port.late[channel] = deque(item for item in port.late[channel] if item is not cell)
         self._unqueue(cell)
-        self._drop_from(port, cell, cycle, run_cycle, head=any(item is cell for item in ranked))
+        self._drop_from(port, cell, cycle, run_cycle)
 
     def _classify(self, port: PortState, port_index: int, cycle: int, purged: TxCell) -> int:
         """The flow whose cell may be the purge candidate of this cycle."""
