@@ -136,7 +136,6 @@ class Model:
         self.accepts = collections.defaultdict(list)
         self.last_choice = None
         self.last_drop = None
-        self.excluded = {}
         self.moved_now = set()
         self.drop_now = None
         self.candidate = None
@@ -319,8 +318,6 @@ class Model:
     def offers(self, c):
         offers = [None] * CHANNELS
         for channel in range(CHANNELS):
-            if self.excluded.get(c) == channel:
-                continue
             best = None
             if self.wheel[channel] and self.wheel[channel][0][0] <= c + CHOICE_LEAD:
                 best = ("wheel", self.wheel[channel][0][2])
@@ -406,8 +403,6 @@ class Model:
             wheel = self.wheel[cell.channel]
             wheel.remove((cell.due, cell.order, cell))
             heapq.heapify(wheel)
-        if place <= 1 and (place == 0 or purge):
-            self.excluded[c + 1] = cell.channel
         flow = self.flows[cell.flow]
         flow.stale = False
         flow.stale_since = None
@@ -440,7 +435,6 @@ class Model:
         flow = self.flows[cell.flow]
         flow.stale = False
         flow.stale_since = None
-        self.excluded[c + 1] = cell.channel
         self.to_form.append((cell.flow, "drop", None))
         self.dropped.append((c, cell.flow, cell.channel))
         if IN_PLACE_SPACING:
