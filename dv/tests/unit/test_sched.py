@@ -930,14 +930,14 @@ async def test_ramp_applies_between_cells(dut):
 
 @cocotb.test()
 async def test_purge_behind_head(dut):
-    """Stale cells behind a starved head are purged three cycles after their writes, and a
-    credited cell is chosen in the cycle after a purge.
+    """Stale cells behind a starved head are purged three cycles after their writes, and the
+    choice of the cycle after a purge is made among the cells that remain.
 
     Flows 5, 6 and 7 wait on channel 2 without credit, due 100, 101 and 102. Flow 7, the third
     cell, is rewritten in 200, classified in 202 and purged in 203, a cycle without a credited
-    offer. Flow 6, the second, is rewritten in 300 and purged in 303, which excludes channel 2 in
-    304. Flow 8, due 306 on channel 0 with credit, is chosen in 304 all the same and leaves at its
-    due. Flow 5 keeps its place at the head.
+    offer. Flow 6, the second, is rewritten in 300 and purged in 303. In 304 channel 2 still offers
+    flow 5's cell, and flow 8, due 306 on channel 0 with credit, is chosen and leaves at its due.
+    Flow 5 keeps its place at the head.
     """
     bench = await setup(dut, {0: Profile(CONSTANT, 64, 1000 * ONE)})
     for index, offset in ((5, 100), (6, 101), (7, 102)):
