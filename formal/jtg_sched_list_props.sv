@@ -393,22 +393,6 @@ module jtg_sched_list_props
 
   `JTG_PROVE(ListCount, !live || linked == cells_q + formations)
 
-  // A drop that pops a head or purges a second leaves its channel out of the
-  // next cycle, which then offers nothing there.
-  logic [NumChannels-1:0] excluded_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      excluded_q <= '0;
-    end else begin
-      for (int channel = 0; channel < NumChannels; channel++) begin
-        excluded_q[channel] <= drop && (pop_wheel[channel] || pop_late[channel] ||
-            (purge && ((wheel_second_valid[channel] && wheel_second_flow[channel] == choice_flow) ||
-                       (late_second_valid[channel] && late_second_flow[channel] == choice_flow))));
-      end
-    end
-  end
-
   // no drop selection within two cycles of a drop
   logic dropped_q;
   logic dropped_before_q;
@@ -445,12 +429,12 @@ module jtg_sched_list_props
   end
 
   assign tracked_due = cycle_le(due_q, horizon);
-  assign tracked_head = credit_ok_i[channel_q] && !excluded_q[channel_q] &&
+  assign tracked_head = credit_ok_i[channel_q] &&
       ((where_q == AtWheel && wheel_flow[channel_q] == tracked_q && tracked_due) ||
        (where_q == AtLate && late_flow[channel_q] == tracked_q));
   assign not_later = choose && cycle_le(choice_due, due_q);
 
-  `JTG_PROVE(ListChoiceNotIdle, !(may_choose && |(offered & credit_ok_i & ~excluded_q)) || choose)
+  `JTG_PROVE(ListChoiceNotIdle, !(may_choose && |(offered & credit_ok_i)) || choose)
   `JTG_PROVE(ListHeadNotPassed, !(may_choose && tracked_head) || not_later)
 
   // A live link names the next cell of its entry's list, so it names a listed

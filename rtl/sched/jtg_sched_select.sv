@@ -280,7 +280,8 @@ module jtg_sched_select
   logic [NextItems-1:0] next_mover;
 
   // A drop of the cell that moves into its empty late queue now takes it from the late queue,
-  // so the search for the mover of the next cycle leaves it out. The cell is found by flow.
+  // so the search for the mover of the next cycle leaves it out. The cell is found by flow. The
+  // placed cell's flag comes late, and leaving out a cell that is not placed changes nothing.
   hold_set_t dropped_held;
   view_set_t held_out;
 
@@ -561,7 +562,8 @@ module jtg_sched_select
   `JTG_ASSERT(MoveOrderCopy, before_move_i == before_i)
   `JTG_ASSERT(DroppedMoverMoves,
               drop_i && (sel_late_o & ~late_valid_i) != '0 |-> $onehot(dropped_held & mover))
-  `JTG_ASSERT(DroppedHeadNotHeld, drop_i && (sel_late_o & late_valid_i) != '0 |-> dropped_held == '0)
+  `JTG_ASSERT(DroppedHeadNotHeld,
+              drop_i && (sel_late_o & late_valid_i) != '0 |-> (held_out & present) == '0)
   `JTG_ASSERT(ReadFlowCopies, sel_read_flow_o == {FieldReads{sel_flow_o}})
   `JTG_ASSERT(WinnerOneHot, $onehot0(winner))
   `JTG_ASSERT(WinnerHasCreditOrStale,
