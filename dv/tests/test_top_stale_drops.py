@@ -4,7 +4,8 @@ import pyuvm
 
 from dv.env.jtg_env import JtgTest
 from dv.model.cell import decode_header
-from dv.model.emission import CREDIT_RETURN_DELAY, KIND_ON_OFF, TABLE_WRITE_DELAY, FlowConfig, Profile, cycles
+from dv.model.emission import (CREDIT_RETURN_DELAY, KIND_ON_OFF, TABLE_WRITE_DELAY, FlowConfig, Profile, ceil_cycles,
+                               cycles)
 from dv.model.fabric import FabricSettings
 
 PARAMETER_SETS = [dict(NUM_PORTS=2, FLOWS_PER_PORT=64, WINDOW=32)]
@@ -13,6 +14,8 @@ TIMEOUT_S = 600
 TX_DROPPED = 14
 # counters of a cell are readable this long after its last beat
 COUNTER_LAG = 160
+# gap of a profile that sends one cell or ends a burst within the test
+ONCE = cycles(60000)
 
 
 class StaleDropTest(JtgTest):
@@ -42,6 +45,22 @@ class StaleDropTest(JtgTest):
     async def dropped(self):
         words = await self.regs.table_read("PORT_LIVE", TX_DROPPED, 2)
         return words[0] | (words[1] << 32)
+
+    async def write_accepted_in(self, flow, config, run_cycle):
+        """A flow entry write whose TBL_CMD write is aimed at run cycle run_cycle. Returns the run cycles of its
+        acceptance and of the first read that found TBL_CMD idle."""
+        at = self.n0 + run_cycle + TABLE_WRITE_DELAY - self.command_lead()
+        _, accepted, idle = await self.timed_flow_write(flow, config, at=at)
+        accepted -= self.n0
+        self.scoreboard.expect(accepted == run_cycle, f"flow {flow}: TBL_CMD write accepted in run cycle {accepted},"
+                                                      f" {run_cycle} wanted")
+        return accepted, idle - self.n0
+
+    def expect_sent(self, flow, wanted):
+        """The cells of a flow, as (seq, channel, first-beat accept run cycle), are exactly wanted."""
+        sent = self.cells(flow)
+        self.scoreboard.expect(sent == wanted, f"flow {flow} sent (seq, channel, accept) {sent}, {wanted} wanted")
+        return sent
 
 
 class MovedBehindWaitingCells(StaleDropTest):
@@ -370,3 +389,272 @@ class HeadDropBeforeACreditReturn(StaleDropTest):
         board.expect(self.MET in offsets, f"writes performed {offsets} cycles from d, {self.MET} not met")
         board.expect(dropped == len(starts), f"TX_DROPPED of port 0 is {dropped}, one drop for each of the"
                                              f" {len(starts)} disabled flows wanted")
+
+
+class PurgeAfterSlotCollision(StaleDropTest):
+    """Flows on channels 1, 3 and 5, each with credit, are due in one slot, and the fabric returns a credit
+    for every cell. A write performed 2 cycles before the slot disables one flow of channel 5, and the
+    stale cell is purged in the cycle after the second choice of the slot. Cells with credit go in the
+    cycles the collision gives, and those it does not hold back go with no slip."""
+
+    SEED = 73
+    SLOT = 300
+    CHANNELS = (1, 3, 5)
+    # (flow, channel, profile, start offset)
+    FLOWS = []
+    STALE = None
+    WRITE_ACCEPTED = 294
+    # flow: (seq, channel, first-beat accept run cycle) of every cell sent
+    WANT = {}
+    NO_SLIP = ()
+    PROFILES = [Profile(length=64, a=ONCE)]
+
+    async def scenario(self):
+        board = self.scoreboard
+        flows = {flow: FlowConfig(enable=True, tag=flow, channel=channel, profile=profile, start_offset=offset)
+                 for flow, channel, profile, offset in self.FLOWS}
+        await self.program(self.PROFILES, flows, {channel: 100 for channel in self.CHANNELS})
+        n0 = await self.start_run()
+        await self.bench.wait_cycle(n0 + self.WRITE_ACCEPTED - 60)
+
+        stale = flows[self.STALE]
+        disabled = FlowConfig(enable=False, tag=stale.tag, channel=stale.channel, profile=stale.profile, seed=1)
+        accepted, idle = await self.write_accepted_in(self.STALE, disabled, self.WRITE_ACCEPTED)
+        await self.bench.wait_cycle(n0 + self.SLOT + 200)
+        await self.bench.wait_cycles(COUNTER_LAG)
+        dropped = await self.dropped()
+        slips = {flow: await self.regs.table_read("SLIP", flow, 4) for flow in self.NO_SLIP}
+
+        write = accepted + TABLE_WRITE_DELAY
+        board.notes.append(f"write of flow {self.STALE} (W0 {disabled.to_words()[0]:#010x}) accepted in run cycle"
+                           f" {accepted}, TBL_CMD idle in {idle}, cells {[self.cells(flow) for flow in flows]},"
+                           f" TX_DROPPED {dropped}, slip tables {slips}")
+        board.expect(write <= idle, f"write performed from {write}, TBL_CMD idle in {idle}")
+        for flow, wanted in self.WANT.items():
+            self.expect_sent(flow, wanted)
+        for flow, slip in slips.items():
+            board.expect(slip[:3] == [0, 0, 0], f"flow {flow}: slip table (slipped cells, sum, largest, sent) {slip},"
+                                                f" no slip wanted")
+        board.expect(dropped == 1, f"TX_DROPPED of port 0 is {dropped}, the one stale cell of flow {self.STALE}"
+                                   f" wanted")
+
+
+@pyuvm.test()
+class PurgedHeadAfterCollision(PurgeAfterSlotCollision):
+    """Flows 0, 1 and 2 are due in run cycle 300 on channels 1, 3 and 5. Flow 3 sends a burst of two on
+    channel 5, its first cell in 200 and its second (ideal time 303.5, due 304) behind flow 2's cell in
+    channel 5's wheel queue. A write performed in 298 disables flow 2, so its cell is the purge candidate
+    of 300, in which flow 1's cell is chosen, and it is purged from the head of the wheel queue in 301.
+
+    Flow 0 must go in 300 and flow 1 in 302. Flow 2's stale cell is never sent and is counted in
+    TX_DROPPED. Flow 3's second cell has credit and no slot collision, so it is chosen in 302, the cycle
+    after the purge, and its first beat is accepted in 304 with no slip.
+    """
+
+    FLOWS = [(0, 1, 0, 300), (1, 3, 0, 300), (2, 5, 0, 300), (3, 5, 1, 200)]
+    PROFILES = [Profile(length=64, a=ONCE), Profile(kind=KIND_ON_OFF, length=64, a=cycles(103.5), b=ONCE, burst=2)]
+    STALE = 2
+    WANT = {0: [(0, 1, 300)], 1: [(0, 3, 302)], 2: [], 3: [(0, 5, 200), (1, 5, 304)]}
+    NO_SLIP = (3,)
+
+
+@pyuvm.test()
+class PurgedSecondBeforeHeadChoice(PurgeAfterSlotCollision):
+    """Flows 0 and 1 on channels 1 and 3 and flows 2 and 3 on channel 5 are due in run cycle 300, and
+    flows 4 and 5 on channel 5 in 306 and 308, so channel 5's wheel queue holds four cells. A write
+    performed in 298 disables flow 3, so its cell, the second of that queue, is the purge candidate of
+    300, in which flow 1's cell is chosen, and it is purged in 301. The head, flow 2's cell, is then
+    chosen in 302, the cycle after the purge.
+
+    Flows 0, 1 and 2 must go in 300, 302 and 304, the cycles the slot collision gives, and flows 4 and 5
+    at their ideal times 306 and 308 with no slip. Flow 3's stale cell is never sent and is counted in
+    TX_DROPPED.
+
+    A purge candidate is due, and the queue is ordered by due cycle, so the head of a queue whose second
+    cell is purged is always past due when it is chosen. A slot collision holds it back here.
+    """
+
+    SEED = 83
+    FLOWS = [(0, 1, 0, 300), (1, 3, 0, 300), (2, 5, 0, 300), (3, 5, 0, 300), (4, 5, 0, 306), (5, 5, 0, 308)]
+    STALE = 3
+    WANT = {0: [(0, 1, 300)], 1: [(0, 3, 302)], 2: [(0, 5, 304)], 3: [], 4: [(0, 5, 306)], 5: [(0, 5, 308)]}
+    NO_SLIP = (4, 5)
+
+
+class HeldCellsBeforeACreditReturn(StaleDropTest):
+    """Channel 2 has two credits, which the first cells of flow 8, due in t - 2, and flow 9, due in t,
+    take. The second cells of both are due within the placement threshold, so they go to the holding set
+    and then to the late queue, where they wait for credit. A write performed in w disables flow 8, and its
+    stale second cell is dropped in the drop cycle d - 1 without a credit. One credit returned in d - 2
+    counts from d, so flow 9's second cell must be chosen in d and its first beat accepted in d + 2. The
+    run cycle t is 200."""
+
+    FABRIC = FabricSettings(withhold=1.0)
+    CHANNEL = 2
+    DROPPED = 8
+    CREDITED = 9
+    T = 200
+    # from t: second cells' ideal times, d, and w
+    DROPPED_IDEAL = 0.0
+    CREDITED_IDEAL = 0.0
+    DUE = 0
+    WRITE = 0
+
+    async def scenario(self):
+        board = self.scoreboard
+        channel, t = self.CHANNEL, self.T
+        dropped_start = t - 2
+        profiles = [Profile(kind=KIND_ON_OFF, length=64, a=cycles(t + self.DROPPED_IDEAL - dropped_start), b=ONCE,
+                            burst=2),
+                    Profile(kind=KIND_ON_OFF, length=64, a=cycles(self.CREDITED_IDEAL), b=ONCE, burst=2)]
+        flows = {self.DROPPED: FlowConfig(enable=True, tag=self.DROPPED, channel=channel, start_offset=dropped_start),
+                 self.CREDITED: FlowConfig(enable=True, tag=self.CREDITED, channel=channel, profile=1, start_offset=t)}
+        await self.program(profiles, flows, {channel: 2})
+        n0 = await self.start_run()
+        due = t + self.DUE
+        self.bench.credit.add(n0 + due - CREDIT_RETURN_DELAY, 0, channel, 1)
+        await self.bench.wait_cycle(n0 + t - 60)
+
+        disabled = FlowConfig(enable=False, tag=self.DROPPED, channel=channel, seed=1)
+        accepted, idle = await self.write_accepted_in(self.DROPPED, disabled, t + self.WRITE - TABLE_WRITE_DELAY)
+        await self.bench.wait_cycle(n0 + t + 200)
+        await self.bench.wait_cycles(COUNTER_LAG)
+        dropped = await self.dropped()
+        slip = await self.regs.table_read("SLIP", self.CREDITED, 4)
+
+        returns = [cycle - n0 for cycle, port, where, _ in self.bench.credit.transfers
+                   if port == 0 and where == channel]
+        write = accepted + TABLE_WRITE_DELAY
+        ideal = t + self.CREDITED_IDEAL
+        accept = due + 2
+        lost = accept - ceil_cycles(cycles(ideal))
+        board.notes.append(f"d {due}, write of flow {self.DROPPED} accepted in run cycle {accepted}, TBL_CMD idle in"
+                           f" {idle}, returns in {returns}, flow {self.DROPPED} sent {self.cells(self.DROPPED)},"
+                           f" flow {self.CREDITED} sent {self.cells(self.CREDITED)}, slip table {slip},"
+                           f" TX_DROPPED {dropped}")
+        board.expect(write <= idle, f"write performed from {write}, TBL_CMD idle in {idle}")
+        board.expect(returns == [due - CREDIT_RETURN_DELAY], f"returns transferred in {returns},"
+                                                             f" {due - CREDIT_RETURN_DELAY} only wanted")
+        self.expect_sent(self.DROPPED, [(0, channel, dropped_start)])
+        self.expect_sent(self.CREDITED, [(0, channel, t), (1, channel, accept)])
+        board.expect(slip == [int(lost > 0), lost, lost, 2], f"flow {self.CREDITED}: slip table (slipped cells, sum,"
+                                                             f" largest, sent) {slip}, {[int(lost > 0), lost, lost, 2]}"
+                                                             f" wanted")
+        board.expect(dropped == 1, f"TX_DROPPED of port 0 is {dropped}, the one stale cell of flow {self.DROPPED}"
+                                   f" wanted")
+
+
+@pyuvm.test()
+class DropOfLateHeadBeforeACreditReturn(HeldCellsBeforeACreditReturn):
+    """Flow 8's second cell, due in t + 4, joins the late queue in t + 2, and flow 9's, ideal time t + 7,
+    joins behind it in t + 5. The write is performed in t + 2, so flow 8's stale cell, the late queue's
+    head, is dropped in t + 5 = d - 1 while flow 9's cell is the late queue's second. Flow 9's cell must
+    be chosen in d = t + 6 and accepted in t + 8, 1 cycle after its ideal time.
+
+    Its slip of 1 comes from the late credit. A cell that is in the late queue in d - 1 is due by d + 1,
+    and with credit from d it cannot be accepted before d + 2.
+    """
+
+    SEED = 97
+    DROPPED_IDEAL = 3.5
+    CREDITED_IDEAL = 7.0
+    DUE = 6
+    WRITE = 2
+
+
+@pyuvm.test()
+class DropOfMovingCellBeforeACreditReturn(HeldCellsBeforeACreditReturn):
+    """Flow 8's second cell, due in t + 5, and flow 9's, ideal time t + 5.5, wait in the holding set while
+    the late queue is empty. The write is performed in t - 1. Flow 8's stale cell joins the late queue in
+    t + 3 = d - 1 and is dropped in that cycle. Flow 9's cell joins in d = t + 4, with credit from d, and
+    must be chosen there, so its first beat is accepted in t + 6 with no slip.
+    """
+
+    SEED = 101
+    DROPPED_IDEAL = 4.5
+    CREDITED_IDEAL = 5.5
+    DUE = 4
+    WRITE = -1
+
+
+# a failed assertion of the design stops the simulator, and every later test of the module then fails
+# without running, so the cases that can meet one come last
+@pyuvm.test()
+class HeadPurgeAfterLatePop(StaleDropTest):
+    """Flows 0 to 3 send bursts of eight cells one cycle apart on channel 0, from run cycles 100 to 103,
+    and flows 4 to 6 single cells due in 110 to 112. Channel 0 has credit throughout, and the fabric
+    returns a credit for every cell. From about run cycle 106 the bursts keep three or four cells in the
+    late queue, and flow 4's cell heads the wheel queue behind them. A write performed in 139 disables flow
+    4. Flow 3's cell is chosen from the late queue in 142, and in 143, the cycle after that choice, flow
+    4's stale cell is purged from the head of the wheel queue.
+
+    No assertion may fire. Every other cell is sent exactly once and, since all are late, back to back
+    from run cycle 100, in the order that the emission rule gives here: by due cycle, and within a due
+    cycle the higher flow first. Flow 4's stale cell is never sent and is counted in TX_DROPPED.
+    """
+
+    SEED = 79
+    CHANNEL = 0
+    BURSTS = 4
+    BURST = 8
+    FIRST = 100
+    SINGLES = (4, 5, 6)
+    SINGLE_FIRST = 110
+    STALE = 4
+    WRITE_ACCEPTED = 134
+
+    async def scenario(self):
+        board = self.scoreboard
+        channel = self.CHANNEL
+        profiles = [Profile(kind=KIND_ON_OFF, length=64, a=cycles(1), b=ONCE, burst=self.BURST),
+                    Profile(length=64, a=ONCE)]
+        flows = {flow: FlowConfig(enable=True, tag=flow, channel=channel, start_offset=self.FIRST + flow)
+                 for flow in range(self.BURSTS)}
+        for flow in self.SINGLES:
+            flows[flow] = FlowConfig(enable=True, tag=flow, channel=channel, profile=1,
+                                     start_offset=self.SINGLE_FIRST + flow - 4)
+        await self.program(profiles, flows, {channel: 4000})
+        n0 = await self.start_run()
+        # a failed assertion of the design ends the simulation, so the time of run cycle 0 is logged at once
+        await self.bench.wait_cycle(n0)
+        self.logger.info(f"run cycle 0 is cycle {n0}")
+        await self.bench.wait_cycle(n0 + self.WRITE_ACCEPTED - 60)
+
+        disabled = FlowConfig(enable=False, tag=self.STALE, channel=channel, profile=1, seed=1)
+        accepted, idle = await self.write_accepted_in(self.STALE, disabled, self.WRITE_ACCEPTED)
+        await self.bench.wait_cycle(n0 + 400)
+        await self.bench.wait_cycles(COUNTER_LAG)
+        dropped = await self.dropped()
+
+        wanted = [(flow, seq, self.FIRST + flow + seq) for flow in range(self.BURSTS) for seq in range(self.BURST)]
+        wanted += [(flow, 0, flows[flow].start_offset) for flow in self.SINGLES if flow != self.STALE]
+        wanted.sort(key=lambda cell: (cell[2], -cell[0]))
+        wanted = [(flow, seq, self.FIRST + 2 * number) for number, (flow, seq, _) in enumerate(wanted)]
+        sent = []
+        for record in self.bench.tx.cells[0]:
+            header = decode_header(record["data"])
+            sent.append((header.tag, header.seq, record["first"] - n0))
+        apart = [(later[2] - earlier[2], later[:2]) for earlier, later in zip(sent, sent[1:])
+                 if later[2] - earlier[2] != 2]
+        board.notes.append(f"write of flow {self.STALE} (W0 {disabled.to_words()[0]:#010x}) accepted in run cycle"
+                           f" {accepted}, TBL_CMD idle in {idle}, {len(sent)} cells from {sent[:1]} to {sent[-1:]},"
+                           f" gaps other than 2 {apart}, TX_DROPPED {dropped}")
+        board.expect(accepted + TABLE_WRITE_DELAY <= idle, f"write performed from {accepted + TABLE_WRITE_DELAY},"
+                                                           f" TBL_CMD idle in {idle}")
+        board.expect(not apart, f"first beats not back to back, (distance, (flow, seq)) {apart[:4]}")
+        first = next((number for number, (got, want) in enumerate(zip(sent, wanted)) if got != want),
+                     min(len(sent), len(wanted)))
+        board.expect(sent == wanted, f"port 0 sent {len(sent)} cells, {len(wanted)} wanted, first difference (flow,"
+                                     f" seq, accept) {sent[first:first + 3]}, {wanted[first:first + 3]} wanted")
+        board.expect(not self.cells(self.STALE), f"flow {self.STALE} sent {self.cells(self.STALE)}")
+        board.expect(dropped == 1, f"TX_DROPPED of port 0 is {dropped}, the one stale cell of flow {self.STALE}"
+                                   f" wanted")
+
+
+@pyuvm.test()
+class HeadPurgeAfterLatePopWheelOne(HeadPurgeAfterLatePop):
+    """Flow 4 is the only single cell, so its stale cell is alone in channel 0's wheel queue when it is
+    purged in 143."""
+
+    SEED = 89
+    SINGLES = (4,)
