@@ -533,6 +533,30 @@ channel 5 has credit.
        write performed in ``d - 6``, ``d - 5`` or ``d - 4``, one episode each.
        B's first beat is accepted 0 to 1 cycle after its ideal time, its slip
        table stays zero, and ``TX_DROPPED`` counts every write.
+   * - ``PurgedHeadAfterCollision``
+     - Three flows collide in slot 300 on channels 1, 3 and 5. The stale cell of
+       the one on channel 5 is purged from the head of its wheel queue in the
+       cycle after the second choice of the slot, and the cell behind it, with
+       credit and no collision, is chosen in the next cycle with no slip.
+   * - ``PurgedSecondBeforeHeadChoice``
+     - The stale second of a wheel queue of four cells is purged in the cycle
+       before the head's choice. The head goes in the cycle the slot collision
+       gives, and the two cells behind it at their ideal times with no slip.
+   * - ``DropOfLateHeadBeforeACreditReturn``
+     - A stale late-queue head on a channel without credit is dropped, and the
+       late queue's next cell, whose credit counts from the next cycle, is
+       chosen in that cycle.
+   * - ``DropOfMovingCellBeforeACreditReturn``
+     - A stale held cell is dropped in the cycle it joins its empty late queue,
+       and the channel's next held cell, with credit from the next cycle, joins
+       and is chosen there with no slip.
+   * - ``HeadPurgeAfterLatePop``
+     - Four bursts keep three or four cells in channel 0's late queue, and a
+       stale wheel-queue head is purged in the cycle after a choice from the
+       late queue. No assertion fires, every other cell is sent once in the
+       order of the rule, and ``TX_DROPPED`` counts the purge.
+   * - ``HeadPurgeAfterLatePopWheelOne``
+     - The same with the stale cell alone in the wheel queue.
 
 Profile state
 -------------
