@@ -31,8 +31,10 @@ coverage` and `make mutants`) ran on 13ae804, which has the RTL of ac3a492
 (see Running). Every unit and feature of the requirements is built and runs at
 the top level, and no data corruption is known. A stale cell dropped just
 before a cell with credit can still delay that cell by one cycle in two cases
-of the emission rule, and the case of `test_top_stale_drops` that shows one of
-them is listed as a known failure (see the known issues).
+of the emission rule, and a purge of a stale head in the cycle after a choice
+from the other queue of its channel fails an assertion of the queue unit. The
+cases of `test_top_stale_drops` that show the first case and the assertion are
+listed as known failures (see the known issues).
 
 ## Block diagram
 
