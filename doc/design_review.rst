@@ -790,11 +790,10 @@ do.
      - The exclusion of a dropped head's channel delays by one cycle a cell of
        that channel whose credit returns in time to be chosen in the next cycle.
      - medium
-     - None in this change. Showing the channel's next cell would need a
-       second popped-head row in the order stage. The specification states the
-       exception to zero slip, and the known issues list it.
-     - ``HeadDropBeforeACreditReturn`` (``test_top_stale_drops``), listed as a
-       known failure
+     - The select stage of a drop cycle puts the queue's second in place of the
+       popped head, with the order stage's compares of that cycle, and a purge
+       of a second leaves the channel in the choice (rows N1 to N4).
+     - ``HeadDropBeforeACreditReturn`` (``test_top_stale_drops``)
    * - D4
      - Drops in every cycle between back-to-back choices left the formation
        slot and the flow RAM's read port no free cycle, so an enable or a table
@@ -825,7 +824,56 @@ do.
        quiesce, and left the link flags and the purge state out of reset and
        the clear.
      - low
-     - The design manual now masks the channel after every purge of a second,
-       names choice and drop selections, lets drops go on during a quiesce,
+     - The design manual now treats every purge of a second alike, names
+       choice and drop selections, lets drops go on during a quiesce,
        and lists the reset and clear of the new state.
      - ``test_purge_behind_head`` (unit ``test_sched``), ``test_top_reset``
+
+Next choice after a drop
+------------------------
+
+The choice in the cycle after a drop, which sees the cells left behind the
+dropped one, and pops that meet a pending refill were written into the design
+manual and reviewed from it and the requirements alone before their RTL. Rows
+N1 to N4 are the faults the review reported. The fix is what the design now
+does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - A cell that a choice makes the head, by a pop that meets its queue's
+       pending refill, looked like a later cell to the purge candidate's test,
+       because the second register is empty while the refill is pending.
+     - medium
+     - None in the logic, which compares the candidate with each queue's second
+       as the cycle finds it, the landing refill included, as the design manual
+       states.
+     - ``test_candidate_made_head_after_drop`` (unit ``test_sched``)
+   * - N2
+     - The description placed each view cell's compare "under its own index",
+       which read as the select stage's order index and would compare the cell
+       in F1 with the wrong due.
+     - medium
+     - The compares are taken before the placement's entry takes the placed
+       cell's results, and the manual maps each view cell to its item.
+     - ``test_drop_before_successor_in_f1`` (unit ``test_sched``)
+   * - N3
+     - The successor's compare with the popped head's next due took the second
+       register, which holds no cell while the popped queue's refill is pending.
+     - high
+     - The successor set compares the successor with the refill's due as well,
+       and the pending refill picks that result.
+     - ``test_successor_beats_refilled_head`` (unit ``test_sched``)
+   * - N4
+     - The purge candidate's section still masked the channel after a head
+       purge.
+     - low
+     - The sentence is gone.
+     - ``PurgedHeadAfterCollision`` (``test_top_stale_drops``)

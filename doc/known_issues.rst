@@ -121,37 +121,15 @@ Timing and area
 Function
 --------
 
-A purge of a stale head in the cycle after a choice from the other queue of its
-channel fails an assertion of the queue unit, which stops every simulation with
-assertions on. Two limits of the emission rule can delay a cell with credit by
-one cycle when a stale cell is dropped just before it. The cases of
-``test_top_stale_drops`` that show the first two are listed in
-``dv/known_failing.txt``.
+No functional fault of the current build is known. One limit of the emission
+rule can delay a cell with credit by one cycle when a stale cell is chosen just
+before it.
 
 .. list-table::
    :header-rows: 1
 
    * - Issue
      - Reason
-   * - A head purge after a choice fails the assertion ``PopAfterRefill``
-     - The queue unit asserts that no pop meets a pending refill of its channel,
-       which held while pops came only from choices. A purge of a stale head in
-       the cycle after a choice from the other queue of the channel pops while
-       that queue's refill is pending, and the assertion fires
-       (``HeadPurgeAfterLatePop``, ``HeadPurgeAfterLatePopWheelOne``).
-   * - A drop of a stale head or second hides its channel from the next choice
-     - The select stage chooses for the next cycle from order bits formed two
-       cycles ahead, which still show the dropped head, so it leaves the
-       dropped cell's channel out for one cycle. A cell behind it whose credit
-       returns in time to be chosen in that cycle is chosen one cycle late, and
-       its first beat is accepted up to 1.5 cycles after its ideal time. A purge
-       of a queue's second leaves the channel out in the same way
-       (``HeadDropBeforeACreditReturn``, ``PurgedHeadAfterCollision``,
-       ``PurgedSecondBeforeHeadChoice``, ``DropOfLateHeadBeforeACreditReturn``,
-       ``DropOfMovingCellBeforeACreditReturn``). Showing
-       the channel's next cell would need a second popped-head row in the order
-       stage, for the drop selected one cycle after the commit it follows
-       (interface specification, Emission rule).
    * - A stale cell with credit is dropped in place of a choice
      - A stale cell that wins the choice on a channel with credit is dropped in
        the choice's cycle, and no cell is chosen in the next cycle, as after a

@@ -29,12 +29,9 @@ and aim 5 % under the period (see Synthesis and the known issues).
 The CI steps (`make lint`, `make test`, `make elab`, `make formal`, `make
 coverage` and `make mutants`) ran on 13ae804, which has the RTL of ac3a492
 (see Running). Every unit and feature of the requirements is built and runs at
-the top level, and no data corruption is known. A stale cell dropped just
-before a cell with credit can still delay that cell by one cycle in two cases
-of the emission rule, and a purge of a stale head in the cycle after a choice
-from the other queue of its channel fails an assertion of the queue unit. The
-cases of `test_top_stale_drops` that show the first case and the assertion are
-listed as known failures (see the known issues).
+the top level, and no data corruption is known. A stale cell that wins a choice
+with credit is dropped in its place, and the cycle after it chooses nothing, so
+a cell due just then can go one cycle late (see the known issues).
 
 ## Block diagram
 
@@ -84,7 +81,7 @@ listed as known failures (see the known issues).
 | Receive verifier: framing by `tlast` with any idle cycles between beats, header, CRC, bit errors, latency with epoch correction | `test_builder_verifier`, `test_top_classes`, `test_top_rx_classes`, `test_top_rx_corners` |
 | Sequence checker: window of 32, 64 or 128, merge in order of last beats with the misdelivery slow path | `test_checker`, `test_top_rx_corners`, `test_top_rx_misdelivery`, `test_top_rx_beyond_limit` |
 | Statistics: per-flow counters, latency histogram, port counters, snapshot at a programmed time | `test_stats`, `test_top_snapshot`, `test_top_rx_snapshot`, `test_top_clear_snapshot`, `test_top_rx_corners` |
-| Register file and indirect tables, transmit flow writes during a run, stale cells dropped without credit and purged from anywhere in their queue | `test_control`, `test_sched`, `test_sched_links`, `test_top_registers`, `test_top_register_pairs`, `test_top_table_paths`, `test_top_cov_flow_write`, `test_top_sched_hazards`, `test_top_stale_drops` (one known failure) |
+| Register file and indirect tables, transmit flow writes during a run, stale cells dropped without credit and purged from anywhere in their queue | `test_control`, `test_sched`, `test_sched_links`, `test_top_registers`, `test_top_register_pairs`, `test_top_table_paths`, `test_top_cov_flow_write`, `test_top_sched_hazards`, `test_top_stale_drops` |
 | Sticky errors, error mask and `irq_o` | `test_control`, `test_top_errors`, `test_top_rx_late_merge` |
 | Reset in mid-traffic and during the initialization sweep, first cycle of every port after reset and after the sweep | `test_top_reset` |
 
