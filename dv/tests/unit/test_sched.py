@@ -988,3 +988,219 @@ async def test_sweep_finds_stale(dut):
     assert bench.model.dropped == [(first + 2, 20, 3), (second + 3, 10, 2)], bench.model.dropped
     assert bench.drops_expected == [] and dut.drops_o.value.to_unsigned() == 2
     dut._log.info("checked %d choices", bench.checked)
+
+
+def queue_view(model, channel):
+    """Flows and dues of a channel's wheel queue, holding set and late queue in the model."""
+    wheel = [entry[2] for entry in sorted(model.wheel[channel], key=lambda entry: entry[:2])]
+    queues = (wheel, model.holding[channel], model.late[channel])
+    return tuple([(cell.flow, cell.due) for cell in cells] for cells in queues)
+
+
+def watch_queues(bench, channel, cycles):
+    """The model's view of a channel at the end of each of the cycles."""
+    seen = {}
+
+    def check(c):
+        seen[c] = queue_view(bench.model, channel)
+
+    for cycle in cycles:
+        bench.checks[cycle].append(check)
+    return seen
+
+
+@cocotb.test()
+@cocotb.parametrize(queue=["wheel", "late"], cells=[2, 3, 5])
+async def test_drop_then_choose_second(dut, queue, cells):
+    """The cells of flows 10 and up wait on channel 2 without credit, in its wheel queue or, after
+    one choice each at gap 6, in its late queue, and flow 10 at the head is moved to channel 6 by a
+    write performed in 200. The head is dropped in the drop cycle 203, and eight credits return in
+    204, so flow 11 behind it is chosen in 204, from a queue whose refill is pending if it held three
+    or more cells.
+    """
+    gap = 1000 if queue == "wheel" else 6
+    bench = await setup(dut, {0: Profile(CONSTANT, 64, gap * ONE)})
+    flows = list(range(10, 10 + cells))
+    for index in flows:
+        await bench.set_flow(Flow(index, channel=2, offset=90 + index))
+    credit = full_credit()
+    credit[2] = 0 if queue == "wheel" else cells
+    await bench.start(credit)
+    bench.actions[199].append(bench.write_live(Flow(10, channel=6, offset=100, seq=50)))
+    bench.add_credit(204, 2, 8)
+    seen = watch_queues(bench, 2, [202])
+    await bench.run(400)
+    if queue == "wheel":
+        assert seen[202] == ([(index, index + 90) for index in flows], [], []), seen
+    else:
+        assert seen[202] == ([], [], [(index, index + 96) for index in flows]), seen
+    assert bench.model.performed == [(200, 10)], bench.model.performed
+    assert bench.model.dropped == [(203, 10, 2)] and bench.model.purged == [], bench.model.dropped
+    chosen = [(c, index) for c, index, _, _ in bench.model.choices if c > 200][:cells]
+    assert chosen == [(204, 11), (206, 10)] + [(204 + 2 * i, 10 + i) for i in range(2, cells)], chosen
+    assert bench.drops_expected == [] and dut.drops_o.value.to_unsigned() == 1
+    dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+@cocotb.parametrize(cells=[3, 5])
+async def test_purge_second_then_choose_head(dut, cells):
+    """The cells of flows 10 and up wait in channel 2's wheel queue without credit, and flow 11, the
+    second, is rewritten in 200 and purged in 203. Credit returns in 204, so the head is chosen in
+    204 while the purge's refill is pending, and the cells behind it follow at their times.
+    """
+    bench = await setup(dut, {0: Profile(CONSTANT, 64, 1000 * ONE)})
+    flows = list(range(10, 10 + cells))
+    for index in flows:
+        await bench.set_flow(Flow(index, channel=2, offset=90 + index))
+    credit = full_credit()
+    credit[2] = 0
+    await bench.start(credit)
+    bench.actions[199].append(bench.write_live(Flow(11, channel=6, offset=101, seq=50)))
+    bench.add_credit(204, 2, 8)
+    seen = watch_queues(bench, 2, [202])
+    await bench.run(400)
+    assert seen[202] == ([(index, index + 90) for index in flows], [], []), seen
+    assert bench.model.performed == [(200, 11)], bench.model.performed
+    assert bench.model.purged == [(203, 11, 2, "wheel", 1)], bench.model.purged
+    chosen = [(c, index) for c, index, _, _ in bench.model.choices][:cells]
+    assert chosen == [(204, 10), (206, 11)] + [(204 + 2 * i, 10 + i) for i in range(2, cells)], chosen
+    assert bench.drops_expected == [] and dut.drops_o.value.to_unsigned() == 1
+    dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_drop_moving_cell(dut):
+    """Flows 10 and 11 spend channel 2's two credits in 193 and 195, and their successors, due 202
+    and 203, are held, flow 10's made stale by a write performed in 196. Flow 10's cell moves into
+    the empty late queue in 200 and is dropped there, and flow 11's, which moves in 201 when credit
+    returns, is chosen in 201.
+    """
+    bench = await setup(dut, {0: Profile(CONSTANT, 64, 7 * ONE), 1: Profile(CONSTANT, 64, 6 * ONE)})
+    await bench.set_flow(Flow(10, channel=2, profile=0, offset=195))
+    await bench.set_flow(Flow(11, channel=2, profile=1, offset=197))
+    credit = full_credit()
+    credit[2] = 2
+    await bench.start(credit)
+    bench.actions[195].append(bench.write_live(Flow(10, channel=6, profile=0, offset=195, seq=50)))
+    bench.add_credit(201, 2, 4)
+    seen = watch_queues(bench, 2, [199])
+    await bench.run(400)
+    assert seen[199] == ([], [(10, 202), (11, 203)], []), seen
+    assert bench.model.performed == [(196, 10)], bench.model.performed
+    assert bench.model.dropped == [(200, 10, 2)] and bench.model.purged == [], bench.model.dropped
+    chosen = [(c, index, due) for c, index, due, _ in bench.model.choices][:4]
+    assert chosen == [(193, 10, 195), (195, 11, 197), (201, 11, 203), (203, 10, 202)], chosen
+    assert bench.drops_expected == [] and dut.drops_o.value.to_unsigned() == 1
+    dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_candidate_made_head_after_drop(dut):
+    """Channel 0 holds the wheel queue A, B, C, D due 199, 200, 201 and 202 and the late queue L due
+    200, with A and C disabled in 197 and 191, and one credit returns to it in 201. A is dropped in
+    200 and B chosen in 201, whose pop makes C the head in the cycle the sweep classifies C, so C is
+    not the purge candidate and nothing is purged in 203.
+    """
+    s = 200
+    bench = await setup(dut, {0: Profile(CONSTANT, 64, 6 * ONE), 1: Profile(CONSTANT, 64, 1000 * ONE)})
+    flows = bench.flows_per_port
+    # the sweep gives flow s + 12 in s + 1, after two writes and a held candidate
+    late, first, second, third, fourth = 1, 2, 3, (s + 12) % flows, 5
+    await bench.set_flow(Flow(late, channel=0, profile=0, offset=s - 6))
+    for index, due in ((first, s - 1), (second, s), (third, s + 1), (fourth, s + 2)):
+        await bench.set_flow(Flow(index, channel=0, profile=1, offset=due))
+    credit = full_credit()
+    credit[0] = 1
+    await bench.start(credit)
+    bench.actions[s - 10].append(bench.write_live(Flow(third, enable=False)))
+    bench.actions[s - 4].append(bench.write_live(Flow(first, enable=False)))
+    bench.add_credit(s + 1, 0, 1)
+    bench.add_credit(s + 20, 0, 8)
+    seen = watch_queues(bench, 0, [s - 1, s, s + 1])
+    state = {}
+
+    def classified(c):
+        state[c] = (bench.model.sweep, bench.model.candidate)
+
+    for cycle in (s, s + 1, s + 2):
+        bench.checks[cycle].append(classified)
+    await bench.run(s + 200)
+    waiting = [(first, s - 1), (second, s), (third, s + 1), (fourth, s + 2)]
+    assert seen[s - 1] == (waiting, [], [(late, s)]), seen
+    assert seen[s] == (waiting[1:], [], [(late, s)]), seen
+    assert seen[s + 1] == (waiting[2:], [], [(late, s)]), seen
+    assert bench.model.performed == [(s - 9, third), (s - 3, first)], bench.model.performed
+    assert state[s + 1] == ((third + 1) % flows, None) and state[s + 2][1] is None, state
+    assert bench.model.dropped[0] == (s, first, 0), bench.model.dropped
+    assert all(c != s + 3 for c, _, _ in bench.model.dropped), bench.model.dropped
+    assert (s + 1, second, s, s + 3) in bench.model.choices, bench.model.choices[:4]
+    assert bench.drops_expected == []
+    dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_successor_beats_refilled_head(dut):
+    """Channel 0 holds the wheel queue A, B, C, D due 198, 199, 202 and 202 without credit, B's flow
+    has gap 2, and A is disabled in 197. A is dropped in 200, two credits return in 201 and B is
+    chosen then. Its successor, due 201, is placed in 203 and moves into the empty late queue at
+    once, and it is chosen in 203 ahead of C, which the refill made the head.
+    """
+    s = 200
+    bench = await setup(dut, {0: Profile(CONSTANT, 64, 2 * ONE), 1: Profile(CONSTANT, 64, 1000 * ONE)})
+    first, second, third, fourth = 2, 3, 4, 5
+    for index, due, profile in ((first, s - 2, 1), (second, s - 1, 0), (third, s + 2, 1), (fourth, s + 2, 1)):
+        await bench.set_flow(Flow(index, channel=0, profile=profile, offset=due))
+    credit = full_credit()
+    credit[0] = 0
+    await bench.start(credit)
+    bench.actions[s - 4].append(bench.write_live(Flow(first, enable=False)))
+    bench.add_credit(s + 1, 0, 2)
+    bench.add_credit(s + 20, 0, 8)
+    seen = watch_queues(bench, 0, [s - 1, s + 2])
+    await bench.run(s + 200)
+    assert seen[s - 1] == ([(first, s - 2), (second, s - 1), (third, s + 2), (fourth, s + 2)], [], []), seen
+    assert seen[s + 2] == ([(third, s + 2), (fourth, s + 2)], [], []), seen
+    assert bench.model.performed == [(s - 3, first)], bench.model.performed
+    assert bench.model.dropped == [(s, first, 0)], bench.model.dropped
+    chosen = [(c, index, due) for c, index, due, _ in bench.model.choices][:3]
+    assert chosen == [(s + 1, second, s - 1), (s + 3, second, s + 1), (s + 20, third, s + 2)], chosen
+    assert bench.drops_expected == [] and dut.drops_o.value.to_unsigned() == 1
+    dut._log.info("checked %d choices", bench.checked)
+
+
+@cocotb.test()
+async def test_drop_before_successor_in_f1(dut):
+    """Flow 6 on channel 1 is chosen in 199 when its credit returns, with its next cell due 201, and
+    channel 0 holds A due 198, moved to channel 2 in 197 and so the purge candidate of 199, and B due
+    202. A is purged in 200 while flow 6's successor is formed, and that successor, placed in 201 and
+    moved into the empty late queue at once, is chosen in 201 ahead of B, whose credit returns then.
+    """
+    s = 200
+    bench = await setup(dut, {0: Profile(CONSTANT, 64, 2 * ONE), 1: Profile(CONSTANT, 64, 1000 * ONE)})
+    first, second, other = 2, 3, 6
+    await bench.set_flow(Flow(other, channel=1, profile=0, offset=s - 1))
+    await bench.set_flow(Flow(first, channel=0, profile=1, offset=s - 2))
+    await bench.set_flow(Flow(second, channel=0, profile=1, offset=s + 2))
+    credit = full_credit()
+    credit[0] = 0
+    credit[1] = 0
+    await bench.start(credit)
+    bench.actions[s - 4].append(bench.write_live(Flow(first, channel=2, profile=1, offset=s - 2, seq=40)))
+    bench.add_credit(s - 1, 1, 2)
+    bench.add_credit(s + 1, 0, 1)
+    candidates = {}
+
+    def candidate(c):
+        candidates[c] = None if bench.model.candidate is None else bench.model.candidate.flow
+
+    bench.checks[s - 1].append(candidate)
+    await bench.run(s + 200)
+    assert candidates == {s - 1: first}, candidates
+    assert bench.model.performed == [(s - 3, first)], bench.model.performed
+    assert bench.model.purged == [(s, first, 0, "wheel", 0)], bench.model.purged
+    chosen = [(c, index, due) for c, index, due, _ in bench.model.choices][:4]
+    assert chosen == [(s - 1, other, s - 1), (s + 1, other, s + 1), (s + 3, first, s - 2),
+                      (s + 5, second, s + 2)], chosen
+    assert bench.drops_expected == [] and dut.drops_o.value.to_unsigned() == 1
+    dut._log.info("checked %d choices", bench.checked)
