@@ -280,15 +280,18 @@ module jtg_sched_select
   logic [NextItems-1:0] next_mover;
 
   // A drop of the cell that moves into its empty late queue now takes it from the late queue,
-  // so the search for the mover of the next cycle leaves it out. The cell is found by flow. The
-  // placed cell's flag comes late, and leaving out a cell that is not placed changes nothing.
+  // so the search for the mover of the next cycle leaves it out. The cell is found by flow, from
+  // a copy of the selection's flow of its own, because the search waits for it. A flow has one
+  // cell, so no other drop matches a held cell. The placed cell's flag comes late, and leaving
+  // out a cell that is not placed changes nothing.
+  logic [FlowBits-1:0] drop_flow_q;
   hold_set_t dropped_held;
   view_set_t held_out;
 
   always_comb begin
     held_out = '0;
     for (int index = 0; index < HoldItems; index++) begin
-      dropped_held[index] = drop_i && sel_late_o != '0 && flow_of[ViewHold+index] == sel_flow_o &&
+      dropped_held[index] = drop_i && flow_of[ViewHold+index] == drop_flow_q &&
           (index == HoldingEntries || present[ViewHold+index]);
       held_out[ViewHold+index] = dropped_held[index];
     end
@@ -548,6 +551,7 @@ module jtg_sched_select
     sel_channel_o <= chosen_channel;
     sel_flow_o    <= chosen_flow;
     sel_read_flow_o <= {FieldReads{chosen_flow}};
+    drop_flow_q   <= chosen_flow;
     sel_due_o     <= chosen_due;
     sel_wheel_o   <= (taken & ~take_late) | (use_purge ? purge_wheel_i : '0);
     sel_late_o    <= (taken & take_late) | (use_purge ? purge_late_i : '0);
@@ -564,7 +568,7 @@ module jtg_sched_select
               drop_i && (sel_late_o & ~late_valid_i) != '0 |-> $onehot(dropped_held & mover))
   `JTG_ASSERT(DroppedHeadNotHeld,
               drop_i && (sel_late_o & late_valid_i) != '0 |-> (held_out & present) == '0)
-  `JTG_ASSERT(ReadFlowCopies, sel_read_flow_o == {FieldReads{sel_flow_o}})
+  `JTG_ASSERT(ReadFlowCopies, sel_read_flow_o == {FieldReads{sel_flow_o}} && drop_flow_q == sel_flow_o)
   `JTG_ASSERT(WinnerOneHot, $onehot0(winner))
   `JTG_ASSERT(WinnerHasCreditOrStale,
               (winner & ~credit_next_ok_i & ~((take_late & late_stale) | (~take_late & wheel_stale_i)))
