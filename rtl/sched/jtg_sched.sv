@@ -133,6 +133,8 @@ module jtg_sched
   logic sel_purge;
   logic [FlowBits-1:0] sel_prev;
   logic [NumChannels-1:0] sel_any;
+  logic [PoppedPicks-1:0][NumChannels-1:0] sel_wheel_pick;
+  logic [PoppedPicks-1:0][NumChannels-1:0] sel_late_pick;
 
   assign sel_any = sel_wheel | sel_late;
 
@@ -362,7 +364,7 @@ module jtg_sched
   logic [NumChannels-1:0] late_link;
   logic [NumChannels-1:0][FlowBits-1:0] late_tail;
   cycle_t [NumChannels-1:0] wheel_second_due;
-  logic [NumChannels-1:0] wheel_two;
+  logic [NumChannels-1:0][PoppedPicks-1:0] wheel_two_pick;
   cycle_t [NumChannels-1:0] late_second_due;
   logic [NumChannels-1:0] late_moved;
   logic [NumChannels-1:0] move_stale;
@@ -425,7 +427,7 @@ module jtg_sched
         .late_flow_o       (late_flow[channel]),
         .late_due_o        (late_due[channel]),
         .wheel_second_due_o(wheel_second_due[channel]),
-        .wheel_two_o       (wheel_two[channel]),
+        .wheel_two_pick_o  (wheel_two_pick[channel]),
         .late_second_due_o (late_second_due[channel]),
         .wheel_second_valid_o(wheel_second_valid[channel]),
         .wheel_second_flow_o (wheel_second_flow[channel]),
@@ -596,7 +598,7 @@ module jtg_sched
       .wheel_valid_i     (wheel_valid),
       .wheel_due_i       (wheel_due),
       .wheel_second_due_i(wheel_second_due),
-      .wheel_two_i       (wheel_two),
+      .wheel_two_pick_i  (wheel_two_pick),
       .merge_due_i       (merge_due),
       .late_due_i        (late_due),
       .late_second_due_i (late_second_due),
@@ -605,6 +607,8 @@ module jtg_sched
       .refill_due_i      (refill_due),
       .sel_wheel_i       (sel_wheel),
       .sel_late_i        (sel_late),
+      .sel_wheel_pick_i  (sel_wheel_pick),
+      .sel_late_pick_i   (sel_late_pick),
       .hold_due_i        (hold_due),
       .hold_free_i       (hold_free),
       .placed_due_i      (place_due),
@@ -704,6 +708,8 @@ module jtg_sched
       .sel_late_o           (sel_late),
       .sel_drop_o           (sel_drop),
       .sel_purge_o          (sel_purge),
+      .sel_wheel_pick_o     (sel_wheel_pick),
+      .sel_late_pick_o      (sel_late_pick),
       .sel_prev_o           (sel_prev)
   );
 

@@ -13,7 +13,7 @@ module jtg_sched_order
     input  logic      [   NumChannels-1:0] wheel_valid_i,
     input  cycle_t    [   NumChannels-1:0] wheel_due_i,
     input  cycle_t    [   NumChannels-1:0] wheel_second_due_i,
-    input  logic      [   NumChannels-1:0] wheel_two_i,
+    input  logic      [   NumChannels-1:0][PoppedPicks-1:0] wheel_two_pick_i,
     input  cycle_t                         merge_due_i,
     input  cycle_t    [   NumChannels-1:0] late_due_i,
     input  cycle_t    [   NumChannels-1:0] late_second_due_i,
@@ -24,6 +24,8 @@ module jtg_sched_order
     // queue that the selection names, popped by a commit of this cycle
     input  logic      [   NumChannels-1:0] sel_wheel_i,
     input  logic      [   NumChannels-1:0] sel_late_i,
+    input  logic      [   PoppedPicks-1:0][NumChannels-1:0] sel_wheel_pick_i,
+    input  logic      [   PoppedPicks-1:0][NumChannels-1:0] sel_late_pick_i,
     // holding entries, the entry a placement takes, the cell placed now and the cell in F1
     input  cycle_t    [HoldingEntries-1:0] hold_due_i,
     input  logic      [HoldingEntries-1:0] hold_free_i,
@@ -95,17 +97,24 @@ module jtg_sched_order
       due[ItemLate+channel] = late_due_i[channel];
       popped[ItemWheel+channel] = sel_wheel_i[channel];
       popped[ItemLate+channel] = sel_late_i[channel];
-      if (sel_wheel_i[channel]) begin
-        popped_due = wheel_two_i[channel] ? wheel_second_due_i[channel] : merge_due_i;
-        popped_refill = wheel_refill_i[channel];
-      end
-      if (sel_late_i[channel]) begin
-        popped_due = late_second_due_i[channel];
-        popped_refill = late_refill_i[channel];
-      end
+      if (sel_wheel_i[channel]) popped_refill = wheel_refill_i[channel];
+      if (sel_late_i[channel]) popped_refill = late_refill_i[channel];
     end
     for (int index = 0; index < HoldingEntries; index++) begin
       due[ItemHold+index] = hold_due_i[index];
+    end
+    // The select stage waits for this pick in the cycle of a drop, so each copy of the
+    // selection's queue bits picks a part of the due, as an and-or of one-hot bits.
+    for (int bit_index = 0; bit_index < CycleBits; bit_index++) begin
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        popped_due[bit_index] = popped_due[bit_index] |
+            (sel_wheel_pick_i[bit_index*PoppedPicks/CycleBits][channel] &&
+             (wheel_two_pick_i[channel][bit_index*PoppedPicks/CycleBits] ?
+              wheel_second_due_i[channel][bit_index] :
+              merge_due_i[bit_index])) |
+            (sel_late_pick_i[bit_index*PoppedPicks/CycleBits][channel] &&
+             late_second_due_i[channel][bit_index]);
+      end
     end
     due[ItemPlaced]      = placed_due_i;
     due[ItemForming]     = forming_due_i;

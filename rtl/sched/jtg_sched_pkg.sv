@@ -85,6 +85,8 @@ package jtg_sched_pkg;
   localparam int unsigned FieldReadDelta = 1;
   localparam int unsigned FieldReadHalf = 3;
   localparam int unsigned FieldReads = 4;
+  // copies of the selection's queue bits that pick the popped head's next due
+  localparam int unsigned PoppedPicks = 4;
 
   // cell fields the builder needs besides flow, channel and due
   typedef struct packed {

@@ -49,7 +49,7 @@ module jtg_sched_queue
     output cycle_t                late_due_o,
     // seconds for the order stage, and a late head that the move of this cycle brings
     output cycle_t                wheel_second_due_o,
-    output logic                  wheel_two_o,
+    output logic [PoppedPicks-1:0] wheel_two_pick_o,
     output cycle_t                late_second_due_o,
     output logic                  wheel_second_valid_o,
     output logic   [FlowBits-1:0] wheel_second_flow_o,
@@ -173,7 +173,6 @@ module jtg_sched_queue
   assign wheel_second_due_o = wheel_q.second.due;
   assign wheel_refill_o     = wheel_q.refill;
   assign late_refill_o      = late_q.refill;
-  assign wheel_two_o        = two_or_more(wheel_q.size);
   assign late_second_due_o  = late_q.second.due;
 
   assign wheel_second_valid_o = wheel_now.second.valid;
@@ -386,6 +385,17 @@ module jtg_sched_queue
     end
   end
 
+  // copies of the wheel queue's size test for the pick of the popped head's next due
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wheel_two_pick_o <= '0;
+    end else if (clear_i) begin
+      wheel_two_pick_o <= '0;
+    end else begin
+      wheel_two_pick_o <= {PoppedPicks{two_or_more(wheel_d.size)}};
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (refill_o) begin
       refill_next_q <= refill_next_i;
@@ -401,6 +411,7 @@ module jtg_sched_queue
   `JTG_ASSERT(PopLateHead, pop_late_i |-> late_now.head.valid || move_i)
   `JTG_ASSERT(PopLateNamed, pop_late_i |-> sel_late_i)
   `JTG_ASSERT(OneRefill, !(wheel_q.refill && late_q.refill))
+  `JTG_ASSERT(WheelTwoCopies, wheel_two_pick_o == {PoppedPicks{two_or_more(wheel_q.size)}})
   `JTG_ASSERT(PurgeNoPop, purge_i |-> !pop_wheel_i && !pop_late_i)
   `JTG_ASSERT(PurgeNotHead, purge_i |-> !(wheel_now.head.valid && wheel_now.head.flow == purge_flow_i)
               && !(late_now.head.valid && late_now.head.flow == purge_flow_i))

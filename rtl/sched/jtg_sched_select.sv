@@ -93,6 +93,8 @@ module jtg_sched_select
     output logic      [   NumChannels-1:0]                     sel_late_o,
     output logic                                               sel_drop_o,
     output logic                                               sel_purge_o,
+    output logic      [   PoppedPicks-1:0][   NumChannels-1:0] sel_wheel_pick_o,
+    output logic      [   PoppedPicks-1:0][   NumChannels-1:0] sel_late_pick_o,
     output logic      [      FlowBits-1:0]                     sel_prev_o
 );
 
@@ -519,6 +521,14 @@ module jtg_sched_select
     end
   end
 
+  // queue bits of the selection, registered again for the pick of the popped head's next due,
+  // which the select stage waits for in the cycle of a drop
+  logic [NumChannels-1:0] sel_wheel_d;
+  logic [NumChannels-1:0] sel_late_d;
+
+  assign sel_wheel_d = (taken & ~take_late) | (use_purge ? purge_wheel_i : '0);
+  assign sel_late_d  = (taken & take_late) | (use_purge ? purge_late_i : '0);
+
   // late heads that a move brings, with the order item the mover has now
   item_set_t [NumChannels-1:0] moved_item;
 
@@ -553,8 +563,10 @@ module jtg_sched_select
     sel_read_flow_o <= {FieldReads{chosen_flow}};
     drop_flow_q   <= chosen_flow;
     sel_due_o     <= chosen_due;
-    sel_wheel_o   <= (taken & ~take_late) | (use_purge ? purge_wheel_i : '0);
-    sel_late_o    <= (taken & take_late) | (use_purge ? purge_late_i : '0);
+    sel_wheel_o   <= sel_wheel_d;
+    sel_late_o    <= sel_late_d;
+    sel_wheel_pick_o <= {PoppedPicks{sel_wheel_d}};
+    sel_late_pick_o  <= {PoppedPicks{sel_late_d}};
     sel_drop_o    <= use_purge || credited == '0;
     sel_purge_o   <= use_purge;
     sel_prev_o    <= purge_prev_i;
@@ -564,6 +576,8 @@ module jtg_sched_select
   `JTG_ASSERT_STATIC(ViewsAreItems, ViewWheel == ItemWheel && ViewLate == ItemLate &&
                     ViewHold == ItemHold && ViewPlaced == ItemPlaced && ViewForming == ItemForming)
   `JTG_ASSERT(MoveOrderCopy, before_move_i == before_i)
+  `JTG_ASSERT(PoppedPickCopies, sel_wheel_pick_o == {PoppedPicks{sel_wheel_o}} &&
+              sel_late_pick_o == {PoppedPicks{sel_late_o}})
   `JTG_ASSERT(DroppedMoverMoves,
               drop_i && (sel_late_o & ~late_valid_i) != '0 |-> $onehot(dropped_held & mover))
   `JTG_ASSERT(DroppedHeadNotHeld,
