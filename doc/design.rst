@@ -571,7 +571,11 @@ picks it in place of the popped head's row. The successor set compares the
 successor with that due as well, as one more target of its split compares, whose
 terms then wait for the due store as the delta does. The row from registers
 alone is the one the select stage reads, so no path runs from the due store into
-the select stage. ``D_j`` is the registered selection's due, and ``delta_j``, the
+the select stage. The select stage waits for that row in the cycle of a drop,
+so the popped head's next due is picked by copies of the selection's queue bits
+and of each wheel queue's size test, registered beside the originals, four of
+each, each copy picking twelve bits of the due. ``D_j`` is the registered
+selection's due, and ``delta_j``, the
 paced flag and the paced due are read from the formation's flop arrays with the
 registered flow, so the successor's compares do not wait for the commit either.
 The order bits and eligibility bits that result are those of the item values
@@ -1853,9 +1857,10 @@ delta from registers. In ``make synth`` on ac3a492 the worst path of the whole
 design (+3.2 ps by the timing report) runs from the formation's one-hot channel
 in F2 through the search to the selection's due. The winner of the search
 still drives about 50 loads of the record mux. The popped head's row that the
-select stage takes in the cycle of a drop starts at the registered selection
-and runs through a 16-way pick of the seconds' dues and one 48-bit compare, so
-it reaches the order lookup about as early as the mover search does.
+select stage takes in the cycle of a drop starts at the copies of the
+selection's queue bits, and runs through a 16-way pick of the seconds' dues and
+one 48-bit compare against every item, each bit of the picked due loading some
+hundred gates. It reaches the order lookup later than the mover search does.
 Synthesis maps every add and subtraction to a ripple chain, so the wide sums of
 the formation and the due compares are prefix networks written out in the RTL.
 Synthesis can still fold such a network back into a chain where its estimate
