@@ -1853,14 +1853,15 @@ flags are registered from the next run state. The order stage's successor compar
 behind the delta read of the selection's flow and its forward from F2, and the
 formation's successor due behind the same read. The read is split over four
 copies of the selection's flow, and the compares take every term but the
-delta from registers. In ``make synth`` on ac3a492 the worst path of the whole
-design (+3.2 ps by the timing report) runs from the formation's one-hot channel
-in F2 through the search to the selection's due. The winner of the search
-still drives about 50 loads of the record mux. The popped head's row that the
-select stage takes in the cycle of a drop starts at the copies of the
-selection's queue bits, and runs through a 16-way pick of the seconds' dues and
-one 48-bit compare against every item, each bit of the picked due loading some
-hundred gates. It reaches the order lookup later than the mover search does.
+delta from registers. The winner of the search still drives about 50 loads of
+the record mux. The popped head's row that the select stage takes in the cycle
+of a drop starts at the copies of the selection's queue bits, and runs through
+a 16-way pick of the seconds' dues and one 48-bit compare against every item,
+each bit of the picked due loading some hundred gates. It reaches the order
+lookup later than the mover search does, and in ``make synth`` on e6d1f61 the
+worst path of the whole design (-122.4 ps by the timing report, see the known
+issues) runs from the due of the cell in F1 through that compare and the search
+to the selection's due.
 Synthesis maps every add and subtraction to a ripple chain, so the wide sums of
 the formation and the due compares are prefix networks written out in the RTL.
 Synthesis can still fold such a network back into a chain where its estimate

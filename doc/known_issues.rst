@@ -6,11 +6,11 @@ current build is listed here with its reason. The targets are those of the
 requirements and are not changed by the figures below.
 
 The figures of ``make synth``, ``make synth-unit UNIT=jtg_sched``, ``make
-netlist-test`` and of the layout rows of the units whose logic changed come
-from the RTL of ac3a492. The other layout rows come from ``make pnr`` and
-``make pnr-equiv`` on 85b93bf or ca53fbd, whose logic of those units is the
-same. The figures of the CI run (``make test``, ``make formal``, ``make
-coverage`` and ``make mutants``, on 13ae804) come from the RTL of ac3a492.
+netlist-test`` and of the layout rows of the queues, the order stage and the
+select stage come from the RTL of e6d1f61. The other layout rows come from
+``make pnr`` and ``make pnr-equiv`` on ac3a492, 85b93bf or ca53fbd, whose logic
+of those units is the same. The figures of the CI run (``make test``, ``make
+formal``, ``make coverage`` and ``make mutants``) come from the RTL of e6d1f61.
 
 Timing and area
 ---------------
@@ -20,22 +20,32 @@ Timing and area
 
    * - Issue
      - Reason or figure
-   * - The whole design meets 384 MHz with a margin of 3.2 ps
-     - ``make synth`` on the RTL of ac3a492 (3,685,467 cells) meets the clock
-       by the timing report with 3.2 ps to spare and by the estimate with
-       55.0 ps. The worst path runs from the formation's one-hot channel in F2
-       (``u_form.f2_channel_hot_q``) through the select stage's search to the
-       registered selection's due (``u_select.sel_due_o``), 44 levels, in
-       port 2. Those runs build the buffer trees of nets to 16 or more data
-       pins in synthesis and aim at paths 5 % shorter than the period (tools
-       README, Settings), because the timing report adds no buffer to a net
-       that synthesis leaves to layout. Synthesis draws its cells anew on any
-       change of the text, and the same RTL differs by some 100 ps from port
-       to port, so a small change can make this path miss again. One port's
-       scheduler alone meets by 69.7 ps (``make synth-unit UNIT=jtg_sched``
-       on ac3a492). The whole design was not synthesized on ac3a492 with the
-       default settings of synthesis. The select stage's winner drives about
-       50 loads of its record mux, and a register copy of it is not built.
+   * - The whole design misses 384 MHz by the timing report
+     - ``make synth`` on the RTL of e6d1f61 (3,718,255 cells) misses the clock
+       by the timing report by 122.4 ps, on 49 endpoints, all of them bits of
+       the registered selection's due (``u_select.sel_due_o``) of ports 4 and
+       5, and meets it by the estimate with 72.3 ps. The worst path runs from
+       the due of the cell in F1 (``u_form.f1_start_due_q``) through the
+       order stage's compare of the popped head's next due with every item,
+       into the select stage's search, 43 levels. In the cycle of a drop the
+       select stage takes that row in place of the popped head's (design
+       manual, Drop cycles and purges), and the row reaches the order lookup
+       later than the mover search does. Two builds were made on this
+       structure: the first missed by 251.1 ps, from the selection's queue
+       bits through the pick of the popped head's next due. The second picks
+       that due from register copies of the queue bits and of the wheel
+       queues' size tests, which moved the worst path to the compare's other
+       operand. The same RTL meets the clock in the other six ports, because
+       synthesis optimizes against its estimate and draws each port anew.
+       One port's scheduler alone misses by 70.9 ps (``make synth-unit
+       UNIT=jtg_sched``) and meets the estimate by 71.5 ps. Those runs build
+       the buffer trees of nets to 16 or more data pins in synthesis and aim
+       at paths 5 % shorter than the period (tools README, Settings). The
+       whole design was not synthesized on e6d1f61 with the default settings
+       of synthesis. Closing the path needs the popped head's row earlier
+       than the compare of the drop's own cycle allows, for example a
+       registered compare of each queue's second with the view, which was
+       not built.
    * - Scheduler next pointers are flip-flops
      - The requirements keep the wheel's flow lists in SRAM. The next pointers
        of a port are flip-flops with 19 write ports, 76,973 cells at the

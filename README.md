@@ -15,19 +15,18 @@ software is [sw/jtg_regs.h](sw/jtg_regs.h).
 ## Status
 
 Release 1.0 is the RTL of revision 730ccdc. The RTL to be released next is
-that of revision ac3a492. On ac3a492 the whole design meets the 384 MHz clock
-at the ASAP7 slow corner by the timing report with 3.2 ps to spare and by the
-synthesis estimate with 55.0 ps (`make synth`), every unit of the layout list
-routes with no DRC violation, meets setup, hold, recovery and removal at both
-corners and is proved equal to its RTL (`make pnr`, `make pnr-equiv`; the
-units whose logic is the same as in 85b93bf or ca53fbd were laid out there),
-and the synthesis netlist of the smallest configuration passes a top-level
-test from X (`make netlist-test`). The margin of the whole design is small,
-and the runs that synthesis times alone build the buffer trees of wide nets
-and aim 5 % under the period (see Synthesis and the known issues).
+that of revision e6d1f61. On e6d1f61 the whole design misses the 384 MHz clock
+at the ASAP7 slow corner by the timing report, by 122.4 ps on 49 endpoints of
+the select stage of one port, and meets it by the synthesis estimate with
+72.3 ps (`make synth`, see Synthesis and the known issues). Every unit of the
+layout list routes with no DRC violation, meets setup, hold, recovery and
+removal at both corners and is proved equal to its RTL (`make pnr`, `make
+pnr-equiv`; the units whose logic is the same as in ac3a492, 85b93bf or
+ca53fbd were laid out there), and the synthesis netlist of the smallest
+configuration passes a top-level test from X (`make netlist-test`).
 
 The CI steps (`make lint`, `make test`, `make elab`, `make formal`, `make
-coverage` and `make mutants`) ran on 13ae804, which has the RTL of ac3a492
+coverage` and `make mutants`) ran on CI_REV, which has the RTL of e6d1f61
 (see Running). Every unit and feature of the requirements is built and runs at
 the top level, and no data corruption is known. A stale cell that wins a choice
 with credit is dropped in its place, and the cycle after it chooses nothing, so
@@ -251,7 +250,7 @@ from `make synth`.
 | Line and branch coverage at least 90%, every cover point of the test plan hit, every exclusion used | 99.7% of lines (3,406 of 3,416), 99.1% of branches (1,266 of 1,278), 23 of 23 cover points, each of the 9 exclusion rules matching lines with coverage points | `make coverage` in `.ci/run` on 13ae804, every case of its list (43 cases and one known failing module) |
 | RTL mutants killed by the named test | 30 of 32 killed, 2 proved equivalent (`verifier.01`, `sched.05`), none waived or open | `make mutants` in `.ci/run` on 13ae804, every row |
 | Snapshot copy within 4,096 cycles | 177 cycles (2 ports, 256 flows) and 249 cycles (default), worst 1,959 at full load on one flow in the unit test | `make test` (`test_top_rx_snapshot`, `test_stats`) |
-| 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | met: +3.2 ps by the timing report, no failing endpoint, +55.0 ps by the estimate (see Synthesis below and the known issues) | `make synth` on ac3a492 |
+| 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | missed: -122.4 ps by the timing report on 49 endpoints of the select stage of ports 4 and 5, met by the estimate with +72.3 ps (see Synthesis below and the known issues) | `make synth` on e6d1f61 |
 
 ### Synthesis
 
@@ -269,35 +268,35 @@ README, Settings). The synthesis before layout keeps the default settings.
 constraints, so its ports get the chip's input and output budgets of 30 % of
 the cycle each.
 
-| Unit | Cells | Macros | Area (um2) | Slack, timing report (ps) | Slack, estimate (ps) | Worst path of the timing report | Slack in the whole design, timing report (ps), by `make synth` on ac3a492 | Measured by |
+| Unit | Cells | Macros | Area (um2) | Slack, timing report (ps) | Slack, estimate (ps) | Worst path of the timing report | Slack in the whole design, timing report (ps), by `make synth` on e6d1f61 | Measured by |
 |---|---|---|---|---|---|---|---|---|
-| `jtg_sched` | 358,084 | 130 | 83,612 | 69.7 | 105.3 | `u_form.f2_channel_hot_q` to `u_select.sel_due_o`, 38 levels | 3.2 | `make synth-unit UNIT=jtg_sched` on ac3a492 |
-| `jtg_builder` | 9,465 | 0 | 1,460 | 235.5 | 203.0 | `desc_i` to `staged_due_ok_q`, 32 levels | 156.7 | `make synth-unit UNIT=jtg_builder` on 154e2fd |
-| `jtg_verifier` | 12,141 | 0 | 1,818 | 564.8 | 75.8 | `in_cell_q` to `crc_q`, 18 levels | 396.5 | `make synth-unit UNIT=jtg_verifier` on 154e2fd |
-| `jtg_timebase` | 3,751 | 0 | 691 | 346.6 | 348.0 | `arm_i` to `g_event[1].u_event.low_reached_q`, 21 levels | 249.7 | `make synth-unit UNIT=jtg_timebase` on 154e2fd |
-| `jtg_credit` | 23,572 | 0 | 3,024 | 392.9 | 416.2 | `port_idle_i` to `g_port[7].u_port.drain_q`, 24 levels | 545.4 | `make synth-unit UNIT=jtg_credit` on 154e2fd |
-| `jtg_control` | 39,962 | 0 | 5,426 | 749.7 | 382.1 | `u_axil.read_addr_q` to `u_axil.rdata_q`, 24 levels | 403.9 | `make synth-unit UNIT=jtg_control` on 154e2fd |
-| `jtg_checker` | 9,788 | 14 | 5,050 | 346.5 | 102.4 | `u_slow_queue.head_q` to `u_own_queue.stored_q`, 42 levels | 70.4 | `make synth-unit UNIT=jtg_checker` on 154e2fd |
-| `jtg_slowpath` | 42,058 | 0 | 6,098 | 187.4 | 69.9 | `g_port[2].u_stage.read_pointer_q` to `bank_full_q`, 38 levels | 431.0 | `make synth-unit UNIT=jtg_slowpath` on 154e2fd |
-| `jtg_stats` | 52,475 | 58 | 24,151 | 118.5 | 49.1 | `rx_event_i` to `u_ports.snap_q[8]`, 30 levels | 270.8 | `make synth-unit UNIT=jtg_stats` on 154e2fd |
+| `jtg_sched` | 367,120 | 130 | 84,380 | -70.9 | 71.5 | `u_queue.wheel_two_pick_o` (channel 0) to `u_select.sel_flow_o`, 46 levels | -122.4 | `make synth-unit UNIT=jtg_sched` on e6d1f61 |
+| `jtg_builder` | 9,465 | 0 | 1,460 | 235.5 | 203.0 | `desc_i` to `staged_due_ok_q`, 32 levels | 279.8 | `make synth-unit UNIT=jtg_builder` on 154e2fd |
+| `jtg_verifier` | 12,141 | 0 | 1,818 | 564.8 | 75.8 | `in_cell_q` to `crc_q`, 18 levels | 397.5 | `make synth-unit UNIT=jtg_verifier` on 154e2fd |
+| `jtg_timebase` | 3,751 | 0 | 691 | 346.6 | 348.0 | `arm_i` to `g_event[1].u_event.low_reached_q`, 21 levels | 313.3 | `make synth-unit UNIT=jtg_timebase` on 154e2fd |
+| `jtg_credit` | 23,572 | 0 | 3,024 | 392.9 | 416.2 | `port_idle_i` to `g_port[7].u_port.drain_q`, 24 levels | 441.3 | `make synth-unit UNIT=jtg_credit` on 154e2fd |
+| `jtg_control` | 39,962 | 0 | 5,426 | 749.7 | 382.1 | `u_axil.read_addr_q` to `u_axil.rdata_q`, 24 levels | 515.3 | `make synth-unit UNIT=jtg_control` on 154e2fd |
+| `jtg_checker` | 9,788 | 14 | 5,050 | 346.5 | 102.4 | `u_slow_queue.head_q` to `u_own_queue.stored_q`, 42 levels | 170.5 | `make synth-unit UNIT=jtg_checker` on 154e2fd |
+| `jtg_slowpath` | 42,058 | 0 | 6,098 | 187.4 | 69.9 | `g_port[2].u_stage.read_pointer_q` to `bank_full_q`, 38 levels | 361.2 | `make synth-unit UNIT=jtg_slowpath` on 154e2fd |
+| `jtg_stats` | 52,475 | 58 | 24,151 | 118.5 | 49.1 | `rx_event_i` to `u_ports.snap_q[8]`, 30 levels | 303.8 | `make synth-unit UNIT=jtg_stats` on 154e2fd |
 
 The unit rows other than `jtg_sched` were measured on 154e2fd, whose RTL of
-those units is that of ac3a492. The
+those units is that of e6d1f61. The
 column of the whole design and the figures below come from `make synth`,
 which writes the worst path ending in each unit to `build/synth/summary.txt`
 and `build/synth/timing_units.rpt`, and the worst 20,000 failing endpoints to
-`build/synth/failing.rpt`. On ac3a492 it ran with two threads
-(`SYNTH_THREADS=2`) in 27 minutes and needed 19.4 GB. With the default four threads it needs more
+`build/synth/failing.rpt`. On e6d1f61 it ran with two threads
+(`SYNTH_THREADS=2`) in 18 minutes and needed 19.5 GB. With the default four threads it needs more
 than 20 GB.
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Cells | 3,685,467, of which 559,706 registers | `make synth` on ac3a492 |
-| Macros | 1,616 | `make synth` on ac3a492 |
-| Area | 946,326 um2 | `make synth` on ac3a492 |
-| Worst slack, timing report | +3.2 ps, port 2, from the formation's one-hot channel in F2 (`u_form.f2_channel_hot_q`) through the select stage's search to the selection's due (`u_select.sel_due_o`), 44 levels | `make synth` on ac3a492 |
-| Worst slack, estimate | +55.0 ps, a statistics pipeline register (`u_flow.s2_hit1_q`) to the next stage (`u_flow.s3_carry_q`) | `make synth` on ac3a492 |
-| Failing endpoints of the timing report | none | `make synth` on ac3a492 |
+| Cells | 3,718,255, of which 560,546 registers | `make synth` on e6d1f61 |
+| Macros | 1,616 | `make synth` on e6d1f61 |
+| Area | 950,178 um2 | `make synth` on e6d1f61 |
+| Worst slack, timing report | -122.4 ps, port 5, from the due of the cell in F1 (`u_form.f1_start_due_q`) through the order stage's compare of the popped head's next due and the select stage's search to the selection's due (`u_select.sel_due_o`), 43 levels | `make synth` on e6d1f61 |
+| Worst slack, estimate | +72.3 ps, port 6, a holding entry's flow (`u_hold.flow_q`) through the select stage's search to the selection's due (`u_select.sel_due_o`) | `make synth` on e6d1f61 |
+| Failing endpoints of the timing report | 49, bits of `u_select.sel_due_o` of ports 5 (48) and 4 (1) | `make synth` on e6d1f61 |
 
 ### Netlist simulation
 
