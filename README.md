@@ -185,11 +185,12 @@ queue and the holding set repair hold a second time after the clock tree
 
 Every row below is measured by `make pnr PNR_UNIT=unit` and `make pnr-equiv
 PNR_UNIT=unit`, with the constraints that time the recovery and removal of
-each unit's asynchronous clears. The rows of the wheel, the next pointers, the
-queues, the select stage, the commit stage, the purge unit, the flow table unit
-and the formation come from the RTL of ac3a492, those of the slip unit, the
-formation arrays, the order stage and the run unit from that of 85b93bf, and
-the others from that of ca53fbd, whose logic of those units is the same. Every unit meets every check at both
+each unit's asynchronous clears. The rows of the queues, the order stage and
+the select stage come from the RTL of e6d1f61, those of the wheel, the next
+pointers, the commit stage, the purge unit, the flow table unit and the
+formation from that of ac3a492, those of the slip unit, the formation arrays and
+the run unit from that of 85b93bf, and the others from that of ca53fbd, whose
+logic of those units is the same. Every unit meets every check at both
 corners and its routed netlist is proved equal to its RTL. Cells exclude fill
 and tap cells, and are counted after layout, with the clock tree and the
 repair buffers. Clears counts the registers that `rst_ni` clears or sets
@@ -211,10 +212,10 @@ asynchronously.
 | `jtg_sched_table` | 6,708 | 268 | 762 | 172.8 | 69.5 | 1,783.2 | 110.0 | 638.1 | 15.8 | 1,809.6 | 111.2 | 0 | 0 | proved |
 | `jtg_sched_profile` | 10,760 | 132 | 2,899 | 434.2 | 26.9 | 1,813.9 | 50.6 | 735.6 | 17.3 | 1,825.5 | 84.9 | 0 | 0 | proved |
 | `jtg_sched_slip` | 2,820 | 5 | 789 | 1,360.9 | 76.0 | 1,859.6 | 70.8 | 1,482.5 | 14.3 | 1,845.1 | 92.1 | 0 | 0 | proved |
-| `jtg_sched_queue` | 2,396 | 240 | 290 | 677.6 | 76.3 | 1,640.0 | 67.2 | 866.5 | 17.0 | 1,742.5 | 95.2 | 0 | 0 | proved |
+| `jtg_sched_queue` | 2,456 | 244 | 296 | 701.2 | 76.9 | 1,790.8 | 112.1 | 878.1 | 16.1 | 1,811.0 | 115.8 | 0 | 0 | proved |
 | `jtg_sched_links` | 10,425 | 87 | 1,352 | 455.0 | 42.7 | 1,608.4 | 75.4 | 765.7 | 45.6 | 1,733.6 | 88.6 | 0 | 0 | proved |
-| `jtg_sched_order` | 78,417 | 198 | 8,268 | 573.3 | 58.9 | 1,667.2 | 71.1 | 1,236.1 | 44.2 | 1,777.8 | 76.8 | 0 | 0 | proved |
-| `jtg_sched_select` | 12,721 | 9 | 1,514 | 133.0 | 45.3 | 1,863.0 | 59.1 | 604.2 | 10.8 | 1,854.0 | 81.3 | 0 | 0 | proved |
+| `jtg_sched_order` | 82,260 | 198 | 8,619 | 115.5 | 56.0 | 1,630.5 | 96.9 | 578.7 | 42.8 | 1,753.1 | 85.6 | 0 | 0 | proved |
+| `jtg_sched_select` | 14,165 | 9 | 1,675 | 166.9 | 36.1 | 1,868.8 | 53.3 | 618.5 | 12.1 | 1,856.2 | 79.3 | 0 | 0 | proved |
 | `jtg_sched_hold` | 3,442 | 6 | 381 | 1,367.7 | 72.3 | 1,856.7 | 73.4 | 1,605.1 | 16.4 | 1,843.7 | 95.0 | 0 | 0 | proved |
 | `jtg_sched_fields` | 13,419 | 192 | 1,983 | 171.8 | 29.9 | 1,767.4 | 35.0 | 617.0 | 20.8 | 1,799.4 | 75.8 | 0 | 0 | proved |
 | `jtg_sched_wheel` | 34,686 | 3,445 | 20,468 | 265.2 | 48.1 | 1,176.0 | 186.1 | 703.9 | 21.1 | 1,523.2 | 125.1 | 0 | 0 | proved |
