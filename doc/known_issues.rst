@@ -201,23 +201,21 @@ Verification
        a wrap of either wheel (Formal proofs, section Limits). The proof also
        takes no flow write from the run start until the scan runs, although the
        unit allows them. With flow writes in every cycle its tasks run far
-       past the time limits of ``make formal``. Run alone on the machine of
-       the CI run on 13ae804, its twelve tasks took 156 s to 741 s of
-       processor time each, of the 900 s that ``make formal`` allows each
-       process.
+       past the time limits of ``make formal``. In the CI run on de22b79 its
+       twelve tasks took 152 s to 551 s of processor time each, of the 900 s
+       that ``make formal`` allows each process.
    * - A CI run on two cores may pass the two hours that CI allows
-     - No CI run on two cores was made. The clean-clone run on 13ae804 (the
-       RTL of ac3a492) on eight cores (README, Running) used 41,531 s of
-       processor time on a machine that ran the checks of 7deecd4 about twice
-       as slowly as the one that measured 12,889 s for them: lint 3,822 s, the
-       simulator's tests 6,395 s, formal 6,585 s, coverage 24,032 s and
-       mutants 664 s, with a netlist simulation and a layout beside it for
-       part of the time. Spread over two cores that is far past the 7,200 s
-       limit on that machine, and not the half hour aimed at. Coverage takes most of it, with the
-       Verilator builds of the eight-port design (804 s) and of the
-       four-port design (488 s) in that run. The Verilator run of
-       ``test_sched_long`` takes three times the simulator's time for reasons
-       not yet found.
+     - No CI run on two cores was made. The clean-clone run on de22b79 (the
+       RTL of e6d1f61) on eight cores (README, Running) took 2,483 s and used
+       30,430 s of processor time: lint 1,351 s, the simulator's tests
+       3,446 s, formal 10,824 s, coverage 14,277 s and mutants 525 s, with a
+       netlist synthesis and simulation beside it for part of the time.
+       Spread over two cores that is about 15,000 s, past the 7,200 s limit
+       and far from the half hour aimed at. Coverage takes most of it, with
+       the Verilator builds of the eight-port design (1,277 s) and of the
+       four-port design (767 s) in that run, and formal the next most. The
+       Verilator run of ``test_sched_long`` takes three times the simulator's
+       time for reasons not yet found.
    * - The unit tests of a migration held open by placements need 512 flows
      - ``test_migration_appends_at_line_rate``, ``test_migration_third_round``
        and ``test_migration_long_list`` of ``test_sched`` find a migration that

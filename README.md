@@ -26,7 +26,7 @@ ca53fbd were laid out there), and the synthesis netlist of the smallest
 configuration passes a top-level test from X (`make netlist-test`).
 
 The CI steps (`make lint`, `make test`, `make elab`, `make formal`, `make
-coverage` and `make mutants`) ran on CI_REV, which has the RTL of e6d1f61
+coverage` and `make mutants`) ran on de22b79, which has the RTL of e6d1f61
 (see Running). Every unit and feature of the requirements is built and runs at
 the top level, and no data corruption is known. A stale cell that wins a choice
 with credit is dropped in its place, and the cycle after it chooses nothing, so
@@ -133,16 +133,13 @@ formal` runs as many proof tasks at a time as there are cores, and limits each
 process of a task by its processor time, so a loaded machine does not stop a
 proof. Each step prints its wall and processor time.
 
-A clean-clone CI run on 13ae804 (the RTL of ac3a492) with an empty HOME, on
-eight cores (`bash .ci/run`), took 4,931 s and passed 226 checks: lint 1,364 s
-(3,822 s of processor time), the simulator's tests 1,338 s (6,395 s, 174 cases
-and one known failing module), elaboration 34 s, formal 1,998 s (6,585 s),
-coverage beside them 3,407 s (24,032 s, 43 cases and one known failing module)
-and mutants 149 s (664 s). A netlist simulation and a layout ran beside it on
-the same machine for part of that time. On the same machine the CI run on
-5132b58, whose checks differ from those of 7deecd4 by one test module, took
-2,776 s, against 1,475 s for 7deecd4 on the machine that ran it. No run on two
-cores was made.
+A clean-clone CI run on de22b79 (the RTL of e6d1f61) with an empty HOME, on
+eight cores (`bash .ci/run`), took 2,483 s and passed 228 checks: lint 331 s
+(1,351 s of processor time), the simulator's tests 797 s (3,446 s, 175 cases),
+elaboration 13 s, formal 1,235 s (10,824 s), coverage beside them 2,045 s
+(14,277 s, 44 cases) and mutants 100 s (525 s). A netlist synthesis and
+simulation ran beside it on the same machine for part of that time. No run on
+two cores was made.
 
 ## Parameters
 
@@ -165,7 +162,7 @@ delays and the recovery and removal of its asynchronous clears are timed.
 
 The block is far larger than the 40,000 cells that one layout takes. Even the
 smallest configuration (`NUM_PORTS` 2, `FLOWS_PER_PORT` 64, `WINDOW` 32)
-synthesizes to 599,413 cells (`make netlist-test` on ac3a492), so the block
+synthesizes to 615,783 cells (`make netlist-test` on e6d1f61), so the block
 is laid out unit by unit at that configuration, from the same settings and
 constraints, and each unit's ports get the same budget as the top's ports. The scheduler
 is laid out by its parts, and its own module holds only their instances.
@@ -234,8 +231,8 @@ by synthesis of the top (see the known issues).
 ## Measured results
 
 The rows measured by `make test`, `make formal`, `make coverage` and `make
-mutants` come from a run of `.ci/run` on a clean clone of 13ae804 (the RTL of
-ac3a492) on eight cores, which passed 226 checks in 4,931 s, and the clock
+mutants` come from a run of `.ci/run` on a clean clone of de22b79 (the RTL of
+e6d1f61) on eight cores, which passed 228 checks in 2,483 s, and the clock
 from `make synth`.
 
 | Target | Result | Measured by |
@@ -248,8 +245,8 @@ from `make synth`.
 | A cell lagging its due by more than 2^31 cycles is still ordered and sent correctly | the scheduler's due compares proved exact for any two run cycles less than 2^47 apart, across 2^47 and 2^48 | `make formal` (`jtg_sched_compare`) |
 | The slow path moves records in arrival order to their own bank, loses and duplicates none, and delivers each within its bound | full proof by k-induction at 2 ports and 2 flows a port | `make formal` (`jtg_slowpath`) |
 | Every enabled flow is linked exactly once in the scheduler, none is lost or linked twice, and a due offer with credit is committed | bounded proof to 26 cycles at 4 flows, 2 channels and a 32-slot fine wheel, with flow writes held off until the scan runs; no purge behind a head falls within the bound | `make formal` (`jtg_sched_list`) |
-| Line and branch coverage at least 90%, every cover point of the test plan hit, every exclusion used | 99.7% of lines (3,406 of 3,416), 99.1% of branches (1,266 of 1,278), 23 of 23 cover points, each of the 9 exclusion rules matching lines with coverage points | `make coverage` in `.ci/run` on 13ae804, every case of its list (43 cases and one known failing module) |
-| RTL mutants killed by the named test | 30 of 32 killed, 2 proved equivalent (`verifier.01`, `sched.05`), none waived or open | `make mutants` in `.ci/run` on 13ae804, every row |
+| Line and branch coverage at least 90%, every cover point of the test plan hit, every exclusion used | 99.7% of lines (3,462 of 3,472), 99.2% of branches (1,289 of 1,300), 23 of 23 cover points, each of the 9 exclusion rules matching lines with coverage points | `make coverage` in `.ci/run` on de22b79, every case of its list (44 cases) |
+| RTL mutants killed by the named test | 33 of 35 killed, 2 proved equivalent (`verifier.01`, `sched.05`), none waived or open | `make mutants` in `.ci/run` on de22b79, every row |
 | Snapshot copy within 4,096 cycles | 177 cycles (2 ports, 256 flows) and 249 cycles (default), worst 1,959 at full load on one flow in the unit test | `make test` (`test_top_rx_snapshot`, `test_stats`) |
 | 384 MHz (2,604 ps) at the ASAP7 slow corner, default configuration | missed: -122.4 ps by the timing report on 49 endpoints of the select stage of ports 4 and 5, met by the estimate with +72.3 ps (see Synthesis below and the known issues) | `make synth` on e6d1f61 |
 
@@ -305,8 +302,8 @@ The synthesis netlist of the whole top at the smallest configuration runs the
 top-level test `BackToBack64` in the simulator in four states from X, with the
 PDK's cell models (`make netlist-test`). Every top-level test checks in a
 four-state run that the control outputs (every valid, ready and `irq_o`) are
-known from reset on. On the RTL of ac3a492 the netlist (599,413 cells)
-passes, control outputs included, in 1,671 s of simulation for 23,486 ns of
+known from reset on. On the RTL of e6d1f61 the netlist (615,783 cells)
+passes, control outputs included, in 1,120 s of simulation for 23,486 ns of
 simulated time.
 
 ## Known issues
